@@ -28,4 +28,4 @@ export HOLD_SLACK_MARGIN ?= 20
 # macros behind the RAM wrappers; a unit names the ones its memories map to
 GAL_MACROS ?= fakeregfile_128x64 fakeram7_256x32 fakeram7_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(GAL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(GAL_MACROS),$(PLATFORM_DIR)/lib/$(m).lib)
+export ADDITIONAL_LIBS = $(foreach m,$(GAL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
