@@ -9,8 +9,9 @@ extern "C" {
 
 int gal_model_decode(int a, int e, int list_size, int rnti_count, int rnti0,
                      int rnti1, int rnti2, int rnti3, int class_mask,
-                     const char *llr, int *rnti_index, int *abs_metric,
-                     svBitVecVal *payload, int *list_steps, int *nodes);
+                     int threshold, const char *llr, int *rnti_index,
+                     int *abs_metric, svBitVecVal *payload, int *list_steps,
+                     int *nodes, int *decided, int *early_end);
 
 #ifdef __cplusplus
 }
@@ -18,8 +19,9 @@ int gal_model_decode(int a, int e, int list_size, int rnti_count, int rnti0,
 
 int gal_model_decode(int a, int e, int list_size, int rnti_count, int rnti0,
                      int rnti1, int rnti2, int rnti3, int class_mask,
-                     const char *llr, int *rnti_index, int *abs_metric,
-                     svBitVecVal *payload, int *list_steps, int *nodes) {
+                     int threshold, const char *llr, int *rnti_index,
+                     int *abs_metric, svBitVecVal *payload, int *list_steps,
+                     int *nodes, int *decided, int *early_end) {
   gal_job_t job;
   gal_result_t result;
   int8_t channel[GAL_E_MAX];
@@ -35,6 +37,8 @@ int gal_model_decode(int a, int e, int list_size, int rnti_count, int rnti0,
   job.rnti[2] = (uint32_t)rnti2;
   job.rnti[3] = (uint32_t)rnti3;
   job.class_mask = (uint32_t)class_mask;
+  job.abandon_threshold = (uint32_t)threshold;
+  job.abandon_enable = threshold != 0;
 
   /* six-bit two's complement in the low bits of each byte */
   count = e > 0 && e <= GAL_E_MAX ? e : 0;
@@ -52,5 +56,7 @@ int gal_model_decode(int a, int e, int list_size, int rnti_count, int rnti0,
   *abs_metric = result.abs_metric;
   *list_steps = result.list_steps;
   *nodes = result.nodes;
+  *decided = result.decided;
+  *early_end = result.early_end;
   return result.status;
 }

@@ -11,12 +11,15 @@ import "DPI-C" function int gal_model_decode(
   input int rnti2,
   input int rnti3,
   input int class_mask,
+  input int threshold,
   input byte llr[8192],
   output int rnti_index,
   output int abs_metric,
   output bit [159:0] payload,
   output int list_steps,
-  output int nodes
+  output int nodes,
+  output int decided,
+  output int early_end
 );
 
 import "DPI-C" function int gal_model_code_params(

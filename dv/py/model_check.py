@@ -72,10 +72,13 @@ class Checker:
         payload = (ctypes.c_uint32 * 5)()
         steps = ctypes.c_int()
         nodes = ctypes.c_int()
+        decided = ctypes.c_int()
+        early_end = ctypes.c_int()
         status = self.lib.gal_model_decode(
-            a, e, list_size, len(rntis), *rnti, class_mask, llr,
+            a, e, list_size, len(rntis), *rnti, class_mask, 0, llr,
             ctypes.byref(rnti_index), ctypes.byref(metric), payload,
-            ctypes.byref(steps), ctypes.byref(nodes))
+            ctypes.byref(steps), ctypes.byref(nodes), ctypes.byref(decided),
+            ctypes.byref(early_end))
         bits = [(payload[i // 32] >> (i % 32)) & 1 for i in range(160)]
         return status, rnti_index.value, metric.value, bits, steps.value, nodes.value
 

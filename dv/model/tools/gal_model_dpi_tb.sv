@@ -38,6 +38,8 @@ module gal_model_dpi_tb;
     int count;
     int next_position;
     int frozen_count;
+    int decided;
+    int early_end;
 
     if (!$value$plusargs("case=%s", case_file)) $fatal(1, "no +case=<file>");
     fd = $fopen(case_file, "r");
@@ -78,14 +80,18 @@ module gal_model_dpi_tb;
         rnti[2],
         rnti[3],
         class_mask,
+        0,
         llr,
         rnti_index,
         abs_metric,
         payload,
         list_steps,
-        nodes
+        nodes,
+        decided,
+        early_end
     );
     expect_true(status == 1, "no hit");
+    expect_true(early_end == 0, "clean frame ended early");
     expect_true(rnti_index == expect_index, "rnti index");
     expect_true(abs_metric == 0, "metric of a clean frame");
     expect_true(list_steps == expect_steps && nodes == expect_nodes, "step and node counts");
@@ -107,6 +113,7 @@ module gal_model_dpi_tb;
       next_position += 1 << records[3*i];
     end
     expect_true(next_position == (1 << n_log2), "schedule covers the tree");
+    expect_true(decided == (1 << n_log2), "decided positions of a full decode");
     expect_true(gal_model_code_params(40, 63, n_log2, mode) == -1, "invalid job accepted");
 
     if (errors == 0) $display("gal_model_dpi_tb: pass (a=%0d e=%0d, %0d nodes)", a, e, count);

@@ -576,6 +576,8 @@ module gal_engine_tb
     byte model_llr[8192];
     int buffer;
     int nodes_unused;
+    int decided_unused;
+    int early_end_unused;
     buffer = cases_run % 2;
     cases_run++;
 
@@ -590,12 +592,15 @@ module gal_engine_tb
         job.rnti[2],
         job.rnti[3],
         ClassMaskBuild,
+        0,
         model_llr,
         want.rnti_index,
         want.abs_metric,
         want.payload,
         want.list_steps,
-        nodes_unused
+        nodes_unused,
+        decided_unused,
+        early_end_unused
     );
     if (want.status < 0) begin
       load_trace(1'b0, 0);
