@@ -326,7 +326,7 @@ package gal_pkg;
   } gal_verdict_t;
 
   // cons: node classes the schedule may emit, bit c for gal_node_class_e code c
-  localparam logic [8:0] ConsClassEnable = 9'h003;
+  localparam logic [8:0] ConsClassEnable = 9'h1FF;
 
   // sort
   localparam int unsigned SortLatency = 3;

@@ -45,7 +45,7 @@ enum gal_node_class {
   GAL_NODE_CLASSES = 9
 };
 
-#define GAL_CLASS_MASK_BUILD 0x003u
+#define GAL_CLASS_MASK_BUILD 0x1ffu
 #define GAL_CLASS_MASK_FULL 0x1ffu
 
 /* one hypothesis's code, built from (A, E) */

@@ -14,7 +14,7 @@ A_MAX = 140
 K_MAX = 164
 N_MAX = 512
 E_MAX = 8192
-CLASS_MASK_BUILD = 0x003
+CLASS_MASK_BASIC = 0x003
 CLASS_MASK_FULL = 0x1FF
 
 
@@ -237,7 +237,7 @@ def check_clean_frames(ck, rng, count, case_file):
         if e is None:
             continue
         list_size = (1, 2, 4, 8)[frame % 4]
-        class_mask = (CLASS_MASK_BUILD, CLASS_MASK_FULL)[(frame // 4) % 2]
+        class_mask = (CLASS_MASK_BASIC, CLASS_MASK_FULL)[(frame // 4) % 2]
         rntis = [int(r) for r in rng.integers(0, 65536, int(rng.integers(1, 5)))]
         sent = int(rng.integers(0, len(rntis)))
         expect_index = rntis.index(rntis[sent])

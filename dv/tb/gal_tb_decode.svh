@@ -153,7 +153,7 @@
     bit [PayloadW-1:0] payload;
     int verdict = gal_model_decode(item.a, item.e, 1 << list_log2, item.rnti_count,
                                    int'(item.rnti[0]), int'(item.rnti[1]), int'(item.rnti[2]),
-                                   int'(item.rnti[3]), 3, 0, llr, rnti_index, abs_metric,
+                                   int'(item.rnti[3]), int'(ConsClassEnable), 0, llr, rnti_index, abs_metric,
                                    payload, list_steps, nodes, decided, early_end);
     if (verdict < 0) begin
       fail($sformatf("model rejects a=%0d e=%0d", item.a, item.e));
