@@ -10,6 +10,18 @@ YOSYS ?= yosys
 TOP := gal_top
 RTL_F := rtl/gal.f
 
+# builds and test runs use every core unless told otherwise
+JOBS ?= $(shell nproc)
+
+# generated C++ goes through ccache where the machine has it, so the mutant copies reuse the
+# objects of every file that their one changed line leaves alone
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # each unit and the top level add their test targets here
 TEST_TARGETS :=
 
@@ -34,7 +46,7 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.txt -s syn/elab.ys
 
-TEST_JOBS ?= 4
+TEST_JOBS ?= $(JOBS)
 TEST_FIRST := test-top test-engine test-srch
 TEST_ORDER = $(filter $(TEST_FIRST),$(TEST_TARGETS)) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 

@@ -33,6 +33,7 @@ passed = [n for n, v in results.items() if v == "PASS"]
 failed = [n for n, v in results.items() if v == "FAIL" and n not in known]
 known_failed = [n for n, v in results.items() if v == "FAIL" and n in known]
 known_passing = sorted(n for n in known if results.get(n) == "PASS")
+known_missing = sorted(n for n in known if n not in results)
 
 for name in silent:
     print(f"target {name} printed no test result")
@@ -42,8 +43,10 @@ for name in sorted(known_failed):
     print(f"known issue, still failing: {name}")
 for name in known_passing:
     print(f"known issue now passing, remove it from the list: {name}")
+for name in known_missing:
+    print(f"listed known issue did not run: {name}")
 
-print(f"{len(passed)} passed, {len(failed) + len(silent)} failed")
+print(f"{len(passed)} passed, {len(failed) + len(silent) + len(known_missing)} failed")
 if known_failed:
     print(f"({len(known_failed)} listed known issues failed and are not counted)")
-sys.exit(1 if (failed or silent or not results) else 0)
+sys.exit(1 if (failed or silent or known_missing or not results) else 0)

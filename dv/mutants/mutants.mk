@@ -1,6 +1,6 @@
 .PHONY: mutants
 
-MUTANT_JOBS ?= 5
+MUTANT_JOBS ?= $(JOBS)
 
 mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) python3 dv/mutants/run.py

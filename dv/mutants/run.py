@@ -5,8 +5,11 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 import rows as table
 
@@ -14,6 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).parent
 WORK = pathlib.Path(os.environ.get("MUTANT_WORK", ROOT / "build" / "mutants")).resolve()
 TIMEOUT = 1200
+SLOW_TESTS = ["test-engine", "test-srch", "test-enc", "test-cons", "test-dma"]
 WAIVED_MAX = 2
 
 units = set(sys.argv[1:])
@@ -38,11 +42,50 @@ if not rows:
     print("no mutant rows for the listed units")
     sys.exit(1)
 
-result_re = re.compile(r"^TEST\s+\S+\s+(PASS|FAIL)\b", re.M)
+result_re = re.compile(r"^TEST\s+\S+\s+(PASS|FAIL)\b")
+
+
+def stop(run):
+    try:
+        os.killpg(run.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def expire(run, expired):
+    expired.set()
+    stop(run)
+
+
+# the first failing test line kills the row, so the rest of its test is not run.
+# a row that runs out of time has no result, whatever it printed
+def run_test(copy, test):
+    run = subprocess.Popen(["make", "--no-print-directory", test], cwd=copy, text=True,
+                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                           start_new_session=True)
+    expired = threading.Event()
+    timer = threading.Timer(TIMEOUT, expire, [run, expired])
+    timer.start()
+    verdicts = []
+    for line in run.stdout:
+        match = result_re.match(line.strip())
+        if match:
+            verdicts.append(match.group(1))
+            if match.group(1) == "FAIL":
+                stop(run)
+                break
+    timer.cancel()
+    run.stdout.close()
+    run.wait()
+    stop(run)
+    if expired.is_set() and "FAIL" not in verdicts:
+        return []
+    return verdicts
 
 
 def run_row(row):
     ident, test, waiver = row[0], row[8], row[9]
+    start = time.monotonic()
     copy = WORK / ident
     if copy.exists():
         shutil.rmtree(copy)
@@ -56,31 +99,36 @@ def run_row(row):
 
     if not table.apply(row, copy):
         shutil.rmtree(copy, ignore_errors=True)
-        return row, "ERROR line no longer matches the table"
+        return row, "ERROR line no longer matches the table", 0
 
-    try:
-        run = subprocess.run(["make", "--no-print-directory", test], cwd=copy,
-                             capture_output=True, text=True, timeout=TIMEOUT)
-        output = run.stdout + run.stderr
-    except subprocess.TimeoutExpired:
-        output = ""
+    verdicts = run_test(copy, test)
     shutil.rmtree(copy, ignore_errors=True)
-    verdicts = result_re.findall(output)
+    seconds = time.monotonic() - start
     if "FAIL" in verdicts:
-        return row, "killed"
+        return row, "killed", seconds
     if verdicts:
         if proved_equivalent(row):
-            return row, "survived, waived as equivalent"
-        return row, "waived survivor" if waiver else "SURVIVED"
-    return row, "ERROR no test result (build failure, crash or time-out)"
+            return row, "survived, waived as equivalent", seconds
+        return row, "waived survivor" if waiver else "SURVIVED", seconds
+    return row, "ERROR no test result (build failure, crash or time-out)", seconds
+
+
+# rows of the longest tests start first
+def cost(row):
+    return SLOW_TESTS.index(row[8]) if row[8] in SLOW_TESTS else len(SLOW_TESTS)
 
 
 bad = 0
 killed = 0
 equivalent = 0
-jobs = int(os.environ.get("MUTANT_JOBS", "3"))
+jobs = int(os.environ.get("MUTANT_JOBS") or len(os.sched_getaffinity(0)))
 with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-    for row, outcome in pool.map(run_row, rows):
+    done = {}
+    for future in [pool.submit(run_row, row) for row in sorted(rows, key=cost)]:
+        row, outcome, seconds = future.result()
+        done[row[0]] = (row, outcome, seconds)
+    for row in rows:
+        row, outcome, seconds = done[row[0]]
         ident, unit, path, number, kind, operator = row[:6]
         if outcome == "killed":
             killed += 1
@@ -88,7 +136,8 @@ with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
             equivalent += 1
         elif outcome != "waived survivor":
             bad += 1
-        print(f"{ident} {unit} {kind} {path}:{number} {operator} -> {outcome}", flush=True)
+        print(f"{ident} {unit} {kind} {path}:{number} {operator} -> {outcome} ({seconds:.0f} s)",
+              flush=True)
 
 print(f"mutants: {killed} killed of {len(rows)}, {equivalent} survivors waived as equivalent")
 if len(unproved) > WAIVED_MAX:

@@ -7,6 +7,8 @@ TB_INC := $(wildcard dv/tb/*.svh) dv/model/gal_model_dpi.svh
 TB_CHK := $(sort $(wildcard dv/chk/*.sv))
 TB_C := $(filter-out dv/model/tools/%,$(sort $(wildcard dv/model/*.c)))
 TB_SEED ?= 1
+TB_JOBS ?= $(JOBS)
+TB_RUN_JOBS ?= $(JOBS)
 TB_RUN := +verilator+rand+reset+2 +CASES=$(TB_CASES)
 
 # host and memory port tests
@@ -28,17 +30,28 @@ TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decod
 
 TEST_TARGETS += test-top
 
-.PHONY: tb-build test-top test-top-3000 tb-cases
+.PHONY: tb-build tb-ready test-top test-top-3000 tb-cases
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_SRC) $(TB_INC) $(TB_CHK) $(TB_C) $(shell find rtl -name '*.sv' -o -name '*.f')
+# verilated alone, then compiled with the flags of dv/tb/tb_cxx.mk
+$(TB_BIN): $(TB_SRC) $(TB_INC) $(TB_CHK) $(TB_C) $(shell find rtl -name '*.sv' -o -name '*.f') \
+  dv/tb/tb_cxx.mk
 	@mkdir -p $(TB_OBJ)
-	$(VERILATOR) --binary --timing --assert -j 6 --output-split 20000 --output-split-cfuncs 2000 --x-initial unique --x-assign unique \
+	$(VERILATOR) --cc --exe --main --timing --assert -j $(TB_JOBS) --output-split 20000 \
+	  --output-split-cfuncs 2000 --output-groups 0 --x-initial unique --x-assign unique \
 	  -Wno-fatal --top-module gal_tb -Mdir $(TB_OBJ) -o Vgal_tb \
-	  -Idv/tb -Idv/model -CFLAGS "-O1 -Idv/model -I$(CURDIR)/dv/model" \
+	  -Idv/tb -Idv/model -CFLAGS "-I$(CURDIR)/dv/model" \
 	  -F $(RTL_F) $(TB_CHK) $(TB_SRC) $(addprefix $(CURDIR)/,$(TB_C)) > $(TB_DIR)/build.txt 2>&1 \
 	  || (tail -40 $(TB_DIR)/build.txt; exit 1)
+	$(MAKE) --no-print-directory -C $(TB_OBJ) -j $(TB_JOBS) -f Vgal_tb.mk -f $(CURDIR)/dv/tb/tb_cxx.mk \
+	  >> $(TB_DIR)/build.txt 2>&1 || (tail -40 $(TB_DIR)/build.txt; exit 1)
+
+# top-level test targets may run side by side, so the shared build is made under a lock
+tb-ready:
+	@mkdir -p $(TB_DIR)
+	@flock $(TB_DIR)/build.lock $(MAKE) --no-print-directory $(TB_BIN) $(TB_CASE_FILES) \
+	  $(TB_DIR)/gal_model.so
 
 tb-cases: $(TB_CASE_FILES)
 
@@ -94,12 +107,13 @@ $(TB_CASES)/encode_latency.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	python3 dv/py/gal_cases.py encode --seed 20 --out $@ \
 	  --pairs 300 1024 300 2000 300 4096 359 8192 100 8192 64 1100
 
-# every test prints its own TEST line; a run that ends without one is a failure
+# every test prints its own TEST line; a run that ends without one is a failure.
+# the tests run side by side and are reported in list order
 define tb_run
 	@mkdir -p $(TB_DIR)/run
+	@printf '%s\n' $(1) | xargs -P $(TB_RUN_JOBS) -I{} sh -c '$(TB_BIN) +TEST={} +SEED=$(TB_SEED) \
+	  +verilator+seed+$(TB_SEED) $(TB_RUN) $(2) > $(TB_DIR)/run/{}.txt 2>&1' || true
 	@for t in $(1); do \
-	  $(TB_BIN) +TEST=$$t +SEED=$(TB_SEED) +verilator+seed+$(TB_SEED) $(TB_RUN) $(2) \
-	    > $(TB_DIR)/run/$$t.txt 2>&1; \
 	  grep -E "ERROR" $(TB_DIR)/run/$$t.txt | head -12; \
 	  grep -E "^TEST " $(TB_DIR)/run/$$t.txt | sed -E 's/^TEST ([a-z])/TEST top.\1/'; \
 	  grep -q "^TEST $$t \(PASS\|FAIL\)" $(TB_DIR)/run/$$t.txt || echo "TEST top.$$t FAIL (no result)"; \
@@ -110,12 +124,12 @@ $(TB_DIR)/gal_model.so: $(TB_C) dv/model/gal_model.h
 	@mkdir -p $(TB_DIR)
 	gcc -O1 -shared -fPIC -Idv/model -o $@ $(filter-out %_dpi.c,$(filter %.c,$^))
 
-test-top: $(TB_BIN) $(TB_CASE_FILES) $(TB_DIR)/gal_model.so
+test-top: tb-ready
 	@python3 dv/py/nr_polar.py > $(TB_DIR)/nr_polar.txt 2>&1 \
 	  && echo "TEST top.nr_polar_self_test PASS" || echo "TEST top.nr_polar_self_test FAIL"
 	@python3 dv/py/check_model_encode.py $(TB_DIR)/gal_model.so 400 > $(TB_DIR)/model_encode.txt 2>&1 \
 	  && echo "TEST top.model_encode_agrees PASS" || echo "TEST top.model_encode_agrees FAIL"
 	$(call tb_run,$(TB_TESTS),)
 
-test-top-3000: $(TB_BIN) $(TB_CASES)/decode_3000.txt
+test-top-3000: tb-ready $(TB_CASES)/decode_3000.txt
 	$(call tb_run,decode_3000,+MAX_CYCLES=100000000)
