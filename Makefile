@@ -48,15 +48,17 @@ elab:
 
 TEST_JOBS ?= $(JOBS)
 TEST_FIRST := test-top test-engine test-srch
-TEST_ORDER = $(filter $(TEST_FIRST),$(TEST_TARGETS)) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+TEST_ORDER = $(foreach t,$(TEST_FIRST),$(filter $(t),$(TEST_TARGETS))) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 
 # targets run side by side, each into its own file, and are printed in order
 test:
 	@mkdir -p $(BUILD)/test
-	@rm -f $(BUILD)/test/*.out
+	@rm -f $(BUILD)/test/*.out $(BUILD)/test/*.seconds
 	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(BUILD)/test/{}.out 2>&1 || echo "TEST {} FAIL (target exited non-zero)" >> $(BUILD)/test/{}.out'
-	@for t in $(TEST_TARGETS); do echo "== $$t"; cat $(BUILD)/test/$$t.out; done
+	  'start=$$(date +%s); \
+	  $(MAKE) --no-print-directory {} > $(BUILD)/test/{}.out 2>&1 || echo "TEST {} FAIL (target exited non-zero)" >> $(BUILD)/test/{}.out; \
+	  echo "$$(( $$(date +%s) - start )) s" > $(BUILD)/test/{}.seconds'
+	@for t in $(TEST_TARGETS); do echo "== $$t ($$(cat $(BUILD)/test/$$t.seconds))"; cat $(BUILD)/test/$$t.out; done
 	@python3 dv/summarize.py $(BUILD)/test dv/known_failures.txt
 
 # layout of one unit from the shared config: make pnr UNIT=gal_sort
