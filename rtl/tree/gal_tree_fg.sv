@@ -231,7 +231,11 @@ module gal_tree_fg
   end
 
   for (genvar slot = 0; slot < ListMax; slot++) begin : g_mem
-    gal_tree_llr_mem u_mem (
+    gal_ram_2r1w_flop #(
+        .Rows (LlrRows),
+        .Lanes(FgWidth),
+        .Width(LlrW)
+    ) u_mem (
         .clk       (clk),
         .wr_en     (wr_any && slot_valid[slot]),
         .wr_row    (wr_row),

@@ -1,4 +1,3 @@
-gal_tree_llr_mem.sv
 gal_tree_fg.sv
 gal_tree_ptr.sv
 gal_tree_psum.sv

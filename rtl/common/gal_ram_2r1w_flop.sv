@@ -1,9 +1,7 @@
-module gal_tree_llr_mem
-  import gal_pkg::*;
-#(
-    parameter  int unsigned Rows  = LlrRows,
-    parameter  int unsigned Lanes = FgWidth,
-    parameter  int unsigned Width = LlrW,
+module gal_ram_2r1w_flop #(
+    parameter  int unsigned Rows  = 8,
+    parameter  int unsigned Lanes = 64,
+    parameter  int unsigned Width = 8,
     localparam int unsigned RowW  = (Rows > 1) ? $clog2(Rows) : 1
 ) (
     input  logic                        clk,
@@ -17,8 +15,9 @@ module gal_tree_llr_mem
     output logic [Lanes-1:0][Width-1:0] rd_data_b
 );
 
-  // Kept in flip-flops with asynchronous reads because two rows are read and
-  // one is written every cycle, a shape that no memory macro of the PDK has.
+  // Two whole rows are read and one row is written with lane enables in every cycle, which no
+  // memory macro of the PDK offers, so this array is built from flip-flops. Reads are
+  // asynchronous and see the data before a write of the same cycle.
   logic [Lanes-1:0][Width-1:0] mem_q[Rows];
 
   assign rd_data_a = mem_q[rd_row_a];
