@@ -339,10 +339,6 @@ package gal_pkg;
   localparam int unsigned CrcChunkW = 5;
   localparam int unsigned CrcChunkBufDepth = 4;
   localparam int unsigned CrcBitsW = CrcChunks * CrcLanes;
-  // crc_tree_stop reflects a node's bits 3 + G cycles after node_crc_bits_valid, where G
-  // counts the groups of 8 u positions holding an information bit (at least 1), provided
-  // no survivor map or other node bits arrive in between
-  localparam int unsigned CrcStopLatency = 3 + NodeMax / CrcLanes;
 
   typedef enum logic [1:0] {
     CRC_OP_START = 2'd0,
@@ -384,9 +380,6 @@ package gal_pkg;
   localparam int unsigned FgLogWidth = 6;
   localparam int unsigned StepCountW = 12;
   localparam int unsigned FgChunkW = 3;
-  // Cycles that gal_crc may take after node_crc_bits_valid before crc_tree_stop
-  // shows those bits. The next node's first step waits for them.
-  localparam int unsigned TreeStopWait = 8;
 
   typedef enum logic [1:0] {
     FG_OP_F    = 2'd0,

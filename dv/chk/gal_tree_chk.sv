@@ -8,6 +8,7 @@ module gal_tree_chk
     input logic                         tree_crc_start_valid,
     input logic                         tree_crc_end_valid,
     input logic                         tree_crc_end_aborted,
+    input logic                         crc_tree_applied,
     input logic                         crc_tree_stop,
     input logic                         srch_eng_abort,
     input logic                         sort_eng_surv_valid,
@@ -17,25 +18,26 @@ module gal_tree_chk
     input logic                         tree_rrec_root_rd_en,
     input logic                         tree_cons_sched_rd_en,
     input logic                         tree_node_go,
-    input logic                         tree_node_flush,
-    input logic                         node_tree_waiting,
     input logic           [ListMax-1:0] slot_valid_q
 );
 
   logic open_q;
   logic last_bits_q;
   logic abort_seen_q;
+  logic stop_reported_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
       last_bits_q <= 1'b0;
       abort_seen_q <= 1'b0;
+      stop_reported_q <= 1'b0;
     end else begin
       if (tree_crc_start_valid) begin
         open_q <= 1'b1;
         last_bits_q <= 1'b0;
         abort_seen_q <= srch_eng_abort;
+        stop_reported_q <= 1'b0;
       end else if (tree_crc_end_valid) begin
         open_q <= 1'b0;
       end
@@ -44,6 +46,9 @@ module gal_tree_chk
       end
       if (node_tree_bits_valid && tree_node_cmd_decode_last) begin
         last_bits_q <= 1'b1;
+      end
+      if (crc_tree_applied && crc_tree_stop) begin
+        stop_reported_q <= 1'b1;
       end
     end
   end
@@ -68,31 +73,53 @@ module gal_tree_chk
   a_no_sched_read_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !tree_cons_sched_rd_en);
 
-  // a normal end comes after the final node, an early one after a stop
+  // a normal end comes after the final node, an early one after a report with the stop level
   a_end_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (tree_crc_end_valid && !tree_crc_end_aborted) |-> (last_bits_q || crc_tree_stop));
+      (tree_crc_end_valid && !tree_crc_end_aborted) |-> (last_bits_q || stop_reported_q));
   a_abort_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
       (tree_crc_end_valid && abort_seen_q) |-> tree_crc_end_aborted);
 
-  // The stop level must reflect the previous node before the next node's first
-  // step goes out. Nothing of the new node has reached gal_crc until its first
-  // survivors, so a stop rising in that window came too late.
-  logic first_step_open_q;
+  // node bits report: one per transfer, and a node waits for its predecessor's
+  logic report_due_q;
+  logic node_closed_q;
+  logic [SortLatency-1:0] closed_history_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_step_open_q <= 1'b0;
-    end else if (node_tree_waiting && tree_node_go && !crc_tree_stop && !tree_node_flush) begin
-      first_step_open_q <= 1'b1;
-    end else if (sort_eng_surv_valid || tree_crc_end_valid) begin
-      first_step_open_q <= 1'b0;
+      report_due_q <= 1'b0;
+      node_closed_q <= 1'b0;
+      closed_history_q <= '0;
+    end else begin
+      if (node_tree_bits_valid) begin
+        report_due_q <= 1'b1;
+      end else if (crc_tree_applied) begin
+        report_due_q <= 1'b0;
+      end
+      if (sort_eng_surv_valid && sort_eng_surv.node_last) begin
+        node_closed_q <= 1'b1;
+      end else if (crc_tree_applied) begin
+        node_closed_q <= 1'b0;
+      end
+      closed_history_q <= {closed_history_q[SortLatency-2:0], node_closed_q};
     end
   end
 
-  a_stop_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) first_step_open_q |-> !crc_tree_stop);
+  a_report_one_due :
+  assert property (@(posedge clk) disable iff (!rst_n) node_tree_bits_valid |-> !report_due_q);
+  a_report_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_tree_applied |-> report_due_q);
+  a_report_before_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tree_crc_end_valid || tree_crc_start_valid) |-> !(report_due_q || node_closed_q));
+  // survivors answer candidates sent SortLatency cycles earlier, which must not fall
+  // between a node's last survivors and the report of its bits
+  a_node_after_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sort_eng_surv_valid |-> !closed_history_q[SortLatency-1]);
+  a_go_after_report :
+  assert property (@(posedge clk) disable iff (!rst_n) node_closed_q |-> !tree_node_go);
 
   // survivors come from live slots and fill the lowest slots
   function automatic logic parents_live(input gal_survivors_t surv, input logic [ListMax-1:0] live);
@@ -114,3 +141,25 @@ module gal_tree_chk
       && ((sort_eng_surv.valid & (sort_eng_surv.valid + ListMax'(1))) == '0)));
 
 endmodule
+
+// attached to every gal_tree that is compiled with this file
+bind gal_tree gal_tree_chk u_tree_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .srch_tree_start_valid    (srch_tree_start_valid),
+    .tree_srch_start_ready    (tree_srch_start_ready),
+    .tree_crc_start_valid     (tree_crc_start_valid),
+    .tree_crc_end_valid       (tree_crc_end_valid),
+    .tree_crc_end_aborted     (tree_crc_end_aborted),
+    .crc_tree_applied         (crc_tree_applied),
+    .crc_tree_stop            (crc_tree_stop),
+    .srch_eng_abort           (srch_eng_abort),
+    .sort_eng_surv_valid      (sort_eng_surv_valid),
+    .sort_eng_surv            (sort_eng_surv),
+    .node_tree_bits_valid     (node_tree_bits_valid),
+    .tree_node_cmd_decode_last(tree_node_cmd.decode_last),
+    .tree_rrec_root_rd_en     (tree_rrec_root_rd_en),
+    .tree_cons_sched_rd_en    (tree_cons_sched_rd_en),
+    .tree_node_go             (tree_node_go),
+    .slot_valid_q             (slot_valid_q)
+);

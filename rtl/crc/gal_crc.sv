@@ -13,6 +13,7 @@ module gal_crc
     input  gal_survivors_t    sort_eng_surv,
     input  logic              node_crc_bits_valid,
     input  gal_node_bits_t    node_crc_bits,
+    output logic              crc_tree_applied,
     output logic              crc_tree_stop,
 
     // hypothesis context
@@ -202,6 +203,7 @@ module gal_crc
   logic path_op_ready;
   logic seq_valid_q;
   gal_crc_op_t seq_op_q;
+  logic seq_bits_last_q;
   logic seq_advance;
   logic head_done;
 
@@ -260,6 +262,7 @@ module gal_crc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_valid_q <= 1'b0;
+      seq_bits_last_q <= 1'b0;
       group_q <= '0;
       info_count_q <= '0;
       seq_decode_q <= 1'b0;
@@ -272,6 +275,7 @@ module gal_crc
     end else begin
       if (seq_advance) begin
         seq_valid_q <= 1'b1;
+        seq_bits_last_q <= (event_head.kind == CRC_OP_BITS) && head_done;
       end else if (path_op_ready) begin
         seq_valid_q <= 1'b0;
       end
@@ -353,6 +357,23 @@ module gal_crc
       .out_path_ready   (out_path_ready),
       .path_out_winner  (path_out_winner)
   );
+
+  // node bits report, in the cycle that the stop level first shows the node. bits dropped
+  // after an abort are reported as well, so that every transfer gets exactly one report.
+  logic bits_applied_q;
+  logic bits_dropped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bits_applied_q   <= 1'b0;
+      bits_dropped_q   <= 1'b0;
+      crc_tree_applied <= 1'b0;
+    end else begin
+      bits_applied_q <= seq_valid_q && path_op_ready && seq_bits_last_q;
+      bits_dropped_q <= node_crc_bits_valid && !(intake_push && (intake_event.kind == CRC_OP_BITS));
+      crc_tree_applied <= bits_applied_q || bits_dropped_q;
+    end
+  end
 
   // the stop level only speaks for the decode that the tree is running now
   logic path_decode_q;

@@ -13,7 +13,6 @@ module gal_node
     input  logic                                                tree_node_llr_first,
     input  logic                                                tree_node_llr_last,
     input  logic           [ListMax-1:0][FgWidth-1:0][LlrW-1:0] tree_node_llr,
-    input  logic                                                crc_tree_stop,
     output logic                                                node_sort_cand_valid,
     output gal_cand_set_t                                       node_sort_cand,
     input  logic                                                sort_eng_surv_valid,
@@ -26,8 +25,7 @@ module gal_node
     output logic                                                node_tree_x_valid,
     output logic           [ListMax-1:0][NodeMax-1:0]           node_tree_x,
     output logic                                                node_tree_bits_valid,
-    output logic                                                node_tree_busy,
-    output logic                                                node_tree_waiting
+    output logic                                                node_tree_busy
 );
 
   localparam int unsigned MagW = LlrW - 1;
@@ -260,9 +258,8 @@ module gal_node
   logic issue_first;
 
   // the repetition and parity classes rank their codewords one cycle after stage a
-  assign prep_done = ((prep_valid_q && prep_last_q) && !class_rep && !class_spc) || ready_q;
-  assign issue_first = (state_q == NODE_PREP) && prep_done && tree_node_go && !crc_tree_stop
-      && !tree_node_flush;
+  assign prep_done   = ((prep_valid_q && prep_last_q) && !class_rep && !class_spc) || ready_q;
+  assign issue_first = (state_q == NODE_PREP) && prep_done && tree_node_go && !tree_node_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -595,6 +592,5 @@ module gal_node
   assign node_tree_bits_valid = bits_valid_q;
   assign node_tree_busy = (state_q == NODE_WAIT) || (state_q == NODE_NEXT) || (state_q == NODE_OUT)
       || bits_valid_q;
-  assign node_tree_waiting = (state_q == NODE_PREP) && prep_done;
 
 endmodule

@@ -190,6 +190,7 @@ module gal_top
   gal_engine_start_t tree_crc_start;
   logic tree_crc_end_valid;
   logic tree_crc_end_aborted;
+  logic crc_tree_applied;
   logic crc_tree_stop;
   logic tree_node_start;
   gal_node_cmd_t tree_node_cmd;
@@ -203,7 +204,6 @@ module gal_top
   logic [ListMax-1:0][NodeMax-1:0] node_tree_x;
   logic node_tree_bits_valid;
   logic node_tree_busy;
-  logic node_tree_waiting;
 
   // encoder construction
   logic enc_cons_req_valid;
@@ -490,6 +490,7 @@ module gal_top
       .tree_crc_start          (tree_crc_start),
       .tree_crc_end_valid      (tree_crc_end_valid),
       .tree_crc_end_aborted    (tree_crc_end_aborted),
+      .crc_tree_applied        (crc_tree_applied),
       .crc_tree_stop           (crc_tree_stop),
       .tree_node_start         (tree_node_start),
       .tree_node_cmd           (tree_node_cmd),
@@ -502,8 +503,7 @@ module gal_top
       .node_tree_x_valid       (node_tree_x_valid),
       .node_tree_x             (node_tree_x),
       .node_tree_bits_valid    (node_tree_bits_valid),
-      .node_tree_busy          (node_tree_busy),
-      .node_tree_waiting       (node_tree_waiting)
+      .node_tree_busy          (node_tree_busy)
   );
 
   gal_node u_node (
@@ -517,12 +517,10 @@ module gal_top
       .tree_node_llr_first (tree_node_llr_first),
       .tree_node_llr_last  (tree_node_llr_last),
       .tree_node_llr       (tree_node_llr),
-      .crc_tree_stop       (crc_tree_stop),
       .node_tree_x_valid   (node_tree_x_valid),
       .node_tree_x         (node_tree_x),
       .node_tree_bits_valid(node_tree_bits_valid),
       .node_tree_busy      (node_tree_busy),
-      .node_tree_waiting   (node_tree_waiting),
       .node_sort_cand_valid(node_sort_cand_valid),
       .node_sort_cand      (node_sort_cand),
       .sort_eng_surv_valid (sort_eng_surv_valid),
@@ -554,6 +552,7 @@ module gal_top
       .cons_eng_ctx          (cons_eng_ctx),
       .cons_crc_pi           (cons_crc_pi),
       .srch_eng_abort        (srch_eng_abort),
+      .crc_tree_applied      (crc_tree_applied),
       .crc_tree_stop         (crc_tree_stop),
       .crc_srch_verdict_valid(crc_srch_verdict_valid),
       .srch_crc_verdict_ready(srch_crc_verdict_ready),

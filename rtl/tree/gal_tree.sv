@@ -23,6 +23,7 @@ module gal_tree
     // verilator lint_off UNUSEDSIGNAL
     input  gal_survivors_t                                            sort_eng_surv,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                                                      crc_tree_applied,
     input  logic                                                      crc_tree_stop,
     output logic                                                      tree_crc_start_valid,
     output gal_engine_start_t                                         tree_crc_start,
@@ -39,8 +40,7 @@ module gal_tree
     input  logic                                                      node_tree_x_valid,
     input  logic              [   ListMax-1:0][NodeMax-1:0]           node_tree_x,
     input  logic                                                      node_tree_bits_valid,
-    input  logic                                                      node_tree_busy,
-    input  logic                                                      node_tree_waiting
+    input  logic                                                      node_tree_busy
 );
 
   logic exec_fg_op_valid;
@@ -97,6 +97,7 @@ module gal_tree
       .tree_rrec_root_rd_row_b  (tree_rrec_root_rd_row_b),
       .sort_eng_surv_valid      (sort_eng_surv_valid),
       .sort_eng_surv_node_last  (sort_eng_surv.node_last),
+      .crc_tree_applied         (crc_tree_applied),
       .crc_tree_stop            (crc_tree_stop),
       .tree_crc_start_valid     (tree_crc_start_valid),
       .tree_crc_start           (tree_crc_start),
@@ -116,7 +117,6 @@ module gal_tree
       .tree_node_flush          (tree_node_flush),
       .node_tree_busy           (node_tree_busy),
       .node_tree_bits_valid     (node_tree_bits_valid),
-      .node_tree_waiting        (node_tree_waiting),
       .exec_cycle_count         (exec_cycle_count),
       .exec_step_count          (exec_step_count),
       .exec_decode_done         (exec_decode_done)

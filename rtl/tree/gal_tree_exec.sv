@@ -18,6 +18,7 @@ module gal_tree_exec
     output logic              [   RootRowW-1:0] tree_rrec_root_rd_row_b,
     input  logic                                sort_eng_surv_valid,
     input  logic                                sort_eng_surv_node_last,
+    input  logic                                crc_tree_applied,
     input  logic                                crc_tree_stop,
     output logic                                tree_crc_start_valid,
     output gal_engine_start_t                   tree_crc_start,
@@ -37,7 +38,6 @@ module gal_tree_exec
     output logic                                tree_node_flush,
     input  logic                                node_tree_busy,
     input  logic                                node_tree_bits_valid,
-    input  logic                                node_tree_waiting,
     output logic              [CycleCountW-1:0] exec_cycle_count,
     output logic              [ StepCountW-1:0] exec_step_count,
     output logic                                exec_decode_done
@@ -53,8 +53,6 @@ module gal_tree_exec
     EXEC_END
   } exec_state_e;
 
-  localparam int unsigned AgeW = $clog2(TreeStopWait + 1);
-
   exec_state_e state_q;
   logic start_buffer_q;
   logic [ListLogW-1:0] start_list_log2_q;
@@ -68,7 +66,10 @@ module gal_tree_exec
   logic rd_pending_q;
   logic next_valid_q;
   gal_sched_rec_t next_rec_q;
+  // the class of the current node travels to gal_node in tree_node_cmd
+  // verilator lint_off UNUSEDSIGNAL
   gal_sched_rec_t cur_rec_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [SchedCountW-1:0] cur_index_q;
   logic rd_issue;
   logic advance;
@@ -180,43 +181,28 @@ module gal_tree_exec
     op_next.last_beat = op_next.to_node && (op_chunk_q == op_last_chunk);
   end
 
-  // stop window after each node's bits
+  // node bits report
 
-  logic bits_pending_q;
-  logic [AgeW-1:0] bits_age_q;
-  logic go_open;
+  logic report_wait_q;
   logic stop_seen;
   logic node_end;
 
-  assign node_end  = sort_eng_surv_valid && sort_eng_surv_node_last;
-  assign go_open   = !bits_pending_q && (bits_age_q >= AgeW'(TreeStopWait));
-  // a stop is taken only between nodes, before the next node's first step
-  assign stop_seen = go_open && crc_tree_stop && node_tree_waiting && (state_q == EXEC_EVAL);
+  assign node_end = sort_eng_surv_valid && sort_eng_surv_node_last;
+  // the stop level is sampled with the report only, before the next node's first step
+  assign stop_seen = crc_tree_applied && crc_tree_stop
+      && ((state_q == EXEC_FETCH) || (state_q == EXEC_DESCEND) || (state_q == EXEC_EVAL));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bits_pending_q <= 1'b0;
-      bits_age_q <= AgeW'(TreeStopWait);
-    end else begin
-      if (srch_tree_start_valid && tree_srch_start_ready) begin
-        bits_pending_q <= 1'b0;
-      end else if (node_end && cur_rec_q.node_class != NODE_RATE0) begin
-        bits_pending_q <= 1'b1;
-      end else if (node_tree_bits_valid) begin
-        bits_pending_q <= 1'b0;
-      end
-      if (srch_tree_start_valid && tree_srch_start_ready) begin
-        // a stop level left from the previous decode clears within three cycles
-        bits_age_q <= AgeW'(TreeStopWait - 3);
-      end else if (node_tree_bits_valid && bits_pending_q) begin
-        bits_age_q <= AgeW'(1);
-      end else if (bits_age_q < AgeW'(TreeStopWait)) begin
-        bits_age_q <= bits_age_q + AgeW'(1);
-      end
+      report_wait_q <= 1'b0;
+    end else if (node_end) begin
+      report_wait_q <= 1'b1;
+    end else if (crc_tree_applied) begin
+      report_wait_q <= 1'b0;
     end
   end
 
-  assign tree_node_go = go_open && (state_q != EXEC_DRAIN);
+  assign tree_node_go = !report_wait_q && (state_q != EXEC_DRAIN);
 
   // main sequence
 
@@ -397,7 +383,7 @@ module gal_tree_exec
 
         EXEC_DRAIN: begin
           tree_node_flush <= 1'b1;
-          if (!fg_busy && !node_tree_busy && !exec_fg_op_valid) begin
+          if (!fg_busy && !node_tree_busy && !exec_fg_op_valid && !report_wait_q) begin
             state_q <= EXEC_END;
           end
         end
