@@ -10,6 +10,7 @@ module gal_node_chk
     input logic           [ListMax-1:0][NodeMax-1:0] node_tree_x,
     input logic                                      node_crc_bits_valid,
     input gal_node_bits_t                            node_crc_bits,
+    input gal_node_cmd_t                             cmd_q,
     input logic           [ListMax-1:0]              valid_q,
     input logic           [ListMax-1:0][    PmW-1:0] pm_q
 );
@@ -41,12 +42,37 @@ module gal_node_chk
     return 1'b1;
   endfunction
 
-  function automatic logic bits_consistent(input gal_node_bits_t bits,
-                                           input logic [ListMax-1:0][NodeMax-1:0] x,
-                                           input logic [ListMax-1:0] live);
+  // information set of each class, from the class table of the specification
+  function automatic logic [NodeMax-1:0] class_info(input gal_node_cmd_t cmd);
+    logic [NodeMax-1:0] all;
+    int size;
+    size = (cmd.level > LogNW'(NodeLogMax)) ? NodeMax : (1 << cmd.level);
+    all  = '0;
+    for (int k = 0; k < NodeMax; k++) begin
+      all[k] = k < size;
+    end
+    case (cmd.node_class)
+      NODE_RATE1: return all;
+      NODE_REP:   return NodeMax'(1) << (size - 1);
+      NODE_SPC:   return all & ~NodeMax'(1);
+      NODE_TYPE1: return NodeMax'(3) << (size - 2);
+      NODE_TYPE2: return NodeMax'(7) << (size - 3);
+      NODE_TYPE3: return all & ~NodeMax'(3);
+      NODE_TYPE4: return all & ~NodeMax'(7);
+      NODE_TYPE5: return NodeMax'(5'b11101) << (size - 5);
+      default:    return '0;
+    endcase
+  endfunction
+
+  function automatic logic bits_consistent(
+      input gal_node_bits_t bits, input logic [ListMax-1:0][NodeMax-1:0] x,
+      input logic [ListMax-1:0] live, input logic [NodeMax-1:0] info);
+    if (bits.info_mask != info) begin
+      return 1'b0;
+    end
     for (int slot = 0; slot < ListMax; slot++) begin
       if (live[slot]) begin
-        if ((bits.u[slot] & ~bits.info_mask) != '0) begin
+        if ((bits.u[slot] & ~info) != '0) begin
           return 1'b0;
         end
         if (polar_transform(bits.u[slot]) != x[slot]) begin
@@ -92,7 +118,24 @@ module gal_node_chk
   // every surviving path has zero frozen bits and re-encodes to its codeword
   a_bits_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) node_crc_bits_valid |-> bits_consistent(
-      node_crc_bits, node_tree_x, valid_q
-  ));
+      node_crc_bits, node_tree_x, valid_q, class_info(cmd_q)
+  ))
+  else $error("gal_node_chk: a survivor has a frozen bit set or a codeword that its u bits miss");
 
 endmodule
+
+// attached to every gal_node that is compiled with this file
+bind gal_node gal_node_chk u_node_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .node_sort_cand_valid(node_sort_cand_valid),
+    .node_sort_cand      (node_sort_cand),
+    .sort_eng_surv_valid (sort_eng_surv_valid),
+    .node_tree_x_valid   (node_tree_x_valid),
+    .node_tree_x         (node_tree_x),
+    .node_crc_bits_valid (node_crc_bits_valid),
+    .node_crc_bits       (node_crc_bits),
+    .cmd_q               (cmd_q),
+    .valid_q             (valid_q),
+    .pm_q                (pm_q)
+);

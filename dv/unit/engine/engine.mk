@@ -1,18 +1,18 @@
 ENGINE_BUILD := $(BUILD)/engine
-ENGINE_TESTS := directed random noisy clean zero abort reset bench
-ENGINE_FULL_TESTS := directed random noisy clean zero abort bench
+ENGINE_TESTS := directed random noisy clean zero ties roots cover abort reset bench
 ENGINE_SEEDS := 1 2
-ENGINE_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+ENGINE_VFLAGS := --binary --timing --assert -j 3 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_engine_tb \
   -Idv/model -CFLAGS -I$(abspath dv/model)
 ENGINE_C := dv/model/gal_model.c dv/model/gal_model_dpi.c dv/unit/engine/gal_engine_tb_dpi.c
+ENGINE_CHK := dv/chk/gal_tree_chk.sv dv/chk/gal_node_chk.sv dv/chk/gal_sort_chk.sv \
+  dv/chk/gal_crc_chk.sv
 
 ENGINE_SOURCES := rtl/gal_pkg.sv -F rtl/common/common.f -F rtl/sort/sort.f -F rtl/node/node.f \
-  -F rtl/tree/tree.f -F rtl/crc/crc.f dv/chk/gal_tree_chk.sv dv/chk/gal_node_chk.sv \
-  dv/unit/engine/gal_engine_tb.sv dv/unit/engine/gal_engine_tb_bind.sv $(ENGINE_C)
-ENGINE_DEPS := rtl/gal_pkg.sv rtl/tree/tree.f rtl/node/node.f rtl/crc/crc.f \
+  -F rtl/tree/tree.f -F rtl/crc/crc.f $(ENGINE_CHK) dv/unit/engine/gal_engine_tb.sv $(ENGINE_C)
+ENGINE_DEPS := rtl/gal_pkg.sv rtl/tree/tree.f rtl/node/node.f rtl/crc/crc.f rtl/common/common.f \
   $(wildcard rtl/tree/*.sv rtl/node/*.sv rtl/sort/*.sv rtl/crc/*.sv rtl/common/*.sv) \
-  $(wildcard dv/unit/engine/*) $(wildcard dv/chk/gal_tree_chk.sv dv/chk/gal_node_chk.sv) \
+  $(wildcard dv/unit/engine/*) $(ENGINE_CHK) \
   $(wildcard dv/model/*.c dv/model/*.h dv/model/*.svh)
 
 .PHONY: test-engine
@@ -24,36 +24,26 @@ $(ENGINE_BUILD)/obj/Vgal_engine_tb: $(ENGINE_DEPS)
 	$(VERILATOR) $(ENGINE_VFLAGS) --Mdir $(ENGINE_BUILD)/obj $(ENGINE_SOURCES) \
 	  > $(ENGINE_BUILD)/build.txt 2>&1 || { tail -40 $(ENGINE_BUILD)/build.txt; exit 1; }
 
-# the second build enables every node class, which the shipped build leaves off
-$(ENGINE_BUILD)/full/Vgal_engine_tb: $(ENGINE_DEPS)
-	@mkdir -p $(ENGINE_BUILD)
-	$(VERILATOR) $(ENGINE_VFLAGS) -GNodeClassEnable=9\'h1ff --Mdir $(ENGINE_BUILD)/full \
-	  $(ENGINE_SOURCES) > $(ENGINE_BUILD)/build_full.txt 2>&1 \
-	  || { tail -40 $(ENGINE_BUILD)/build_full.txt; exit 1; }
-
-test-engine: $(ENGINE_BUILD)/obj/Vgal_engine_tb $(ENGINE_BUILD)/full/Vgal_engine_tb
+test-engine: $(ENGINE_BUILD)/obj/Vgal_engine_tb
 	@status=0; \
-	for build in obj full; do \
-	  if [ $$build = obj ]; then tests="$(ENGINE_TESTS)"; name=engine; \
-	  else tests="$(ENGINE_FULL_TESTS)"; name=engine_full; fi; \
-	  for test in $$tests; do \
-	    for seed in $(ENGINE_SEEDS); do \
-	      out=$(ENGINE_BUILD)/$$build.$$test.$$seed.txt; \
-	      trace=$(ENGINE_BUILD)/trace.$$build.$$test.$$seed.txt; \
-	      rm -f $$trace; \
-	      GAL_MODEL_TRACE=$$trace timeout 600 $(ENGINE_BUILD)/$$build/Vgal_engine_tb \
-	        +TEST=$$test +SEED=$$seed +TRACE=$$trace \
-	        +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
-	      rc=$$?; \
-	      grep "^ENGINE" $$out; \
-	      if [ $$rc -eq 0 ] && grep -q "^TEST engine_$$test PASS" $$out; then \
-	        echo "TEST $$name""_$$test.$$seed PASS"; \
-	      else \
-	        echo "TEST $$name""_$$test.$$seed FAIL (exit $$rc, see $$out)"; \
-	        grep -m 5 -E "ERROR|Error|Assertion|%Error" $$out; \
-	        status=1; \
-	      fi; \
-	    done; \
+	for test in $(ENGINE_TESTS); do \
+	  for seed in $(ENGINE_SEEDS); do \
+	    out=$(ENGINE_BUILD)/$$test.$$seed.txt; \
+	    trace=$(ENGINE_BUILD)/trace.$$test.$$seed.txt; \
+	    rm -f $$trace; \
+	    GAL_MODEL_TRACE=$$trace timeout 600 $(ENGINE_BUILD)/obj/Vgal_engine_tb \
+	      +TEST=$$test +SEED=$$seed +TRACE=$$trace \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
+	    rc=$$?; \
+	    grep "^ENGINE" $$out; \
+	    if [ $$rc -eq 0 ] && grep -q "^TEST engine_$$test PASS" $$out \
+	      && ! grep -q -E "Assertion failed|%Error" $$out; then \
+	      echo "TEST engine_$$test.$$seed PASS"; \
+	    else \
+	      echo "TEST engine_$$test.$$seed FAIL (exit $$rc, see $$out)"; \
+	      grep -m 5 -E "ERROR|Error|Assertion" $$out; \
+	      status=1; \
+	    fi; \
 	  done; \
 	done; \
 	exit $$status

@@ -94,6 +94,7 @@ module gal_engine_tb
   gal_engine_start_t tree_crc_start;
   logic tree_crc_end_valid;
   logic tree_crc_end_aborted;
+  logic crc_tree_applied;
   logic crc_tree_stop;
   logic crc_srch_verdict_valid;
   logic srch_crc_verdict_ready;
@@ -110,7 +111,6 @@ module gal_engine_tb
   logic [ListMax-1:0][NodeMax-1:0] node_tree_x;
   logic node_tree_bits_valid;
   logic node_tree_busy;
-  logic node_tree_waiting;
 
   gal_tree u_tree (
       .clk                      (clk),
@@ -132,6 +132,7 @@ module gal_engine_tb
       .rrec_tree_root_rd_data_b (rrec_tree_root_rd_data_b),
       .sort_eng_surv_valid      (sort_eng_surv_valid),
       .sort_eng_surv            (sort_eng_surv),
+      .crc_tree_applied         (crc_tree_applied),
       .crc_tree_stop            (crc_tree_stop),
       .tree_crc_start_valid     (tree_crc_start_valid),
       .tree_crc_start           (tree_crc_start),
@@ -148,8 +149,7 @@ module gal_engine_tb
       .node_tree_x_valid        (node_tree_x_valid),
       .node_tree_x              (node_tree_x),
       .node_tree_bits_valid     (node_tree_bits_valid),
-      .node_tree_busy           (node_tree_busy),
-      .node_tree_waiting        (node_tree_waiting)
+      .node_tree_busy           (node_tree_busy)
   );
 
   gal_node #(
@@ -165,7 +165,6 @@ module gal_engine_tb
       .tree_node_llr_first (tree_node_llr_first),
       .tree_node_llr_last  (tree_node_llr_last),
       .tree_node_llr       (tree_node_llr),
-      .crc_tree_stop       (crc_tree_stop),
       .node_sort_cand_valid(node_sort_cand_valid),
       .node_sort_cand      (node_sort_cand),
       .sort_eng_surv_valid (sort_eng_surv_valid),
@@ -175,8 +174,7 @@ module gal_engine_tb
       .node_tree_x_valid   (node_tree_x_valid),
       .node_tree_x         (node_tree_x),
       .node_tree_bits_valid(node_tree_bits_valid),
-      .node_tree_busy      (node_tree_busy),
-      .node_tree_waiting   (node_tree_waiting)
+      .node_tree_busy      (node_tree_busy)
   );
 
   gal_sort u_sort (
@@ -202,6 +200,7 @@ module gal_engine_tb
       .cons_eng_ctx          (cons_eng_ctx),
       .cons_crc_pi           (cons_crc_pi),
       .srch_eng_abort        (srch_eng_abort),
+      .crc_tree_applied      (crc_tree_applied),
       .crc_tree_stop         (crc_tree_stop),
       .crc_srch_verdict_valid(crc_srch_verdict_valid),
       .srch_crc_verdict_ready(srch_crc_verdict_ready),
@@ -423,23 +422,138 @@ module gal_engine_tb
     end
   end
 
-  // crc_tree_stop delay after the bits of a node with information bits, seen between nodes
-  longint info_bits_cycle;
-  int stop_delay_max = 0;
+  // node bits report delay
+  longint bits_cycle;
+  int report_delay_max = 0;
+  longint report_delay_sum = 0;
+  int report_count = 0;
   logic stop_seen_q = 1'b0;
 
   always @(posedge clk) begin
     stop_seen_q <= crc_tree_stop;
-    if (node_crc_bits_valid && node_crc_bits.info_mask != '0) begin
-      info_bits_cycle <= cycle;
+    if (node_crc_bits_valid) begin
+      bits_cycle <= cycle;
     end
-    if (crc_tree_stop && !stop_seen_q && u_tree.u_exec.state_q != 0 && !tree_crc_end_valid
-        && !u_tree.u_exec.tree_node_cmd.decode_last && int'(u_node.state_q) <= 1) begin
-      if (int'(cycle - info_bits_cycle) > stop_delay_max) begin
-        stop_delay_max = int'(cycle - info_bits_cycle);
+    if (rst_n && crc_tree_applied) begin
+      report_count++;
+      report_delay_sum += cycle - bits_cycle;
+      if (int'(cycle - bits_cycle) > report_delay_max) report_delay_max = int'(cycle - bits_cycle);
+    end
+  end
+
+  // per class: loop cycles from a node's first candidates to its last survivors, list steps,
+  // and nodes reached at sizes 8, 16 and 32 for each list size
+  localparam int unsigned Classes = 9;
+  localparam int unsigned CellSizes = 3;
+  localparam int unsigned ListSizes = 4;
+  function automatic string class_name(input int node_class);
+    case (node_class)
+      0: return "RATE0";
+      1: return "RATE1";
+      2: return "REP";
+      3: return "SPC";
+      4: return "TYPE1";
+      5: return "TYPE2";
+      6: return "TYPE3";
+      7: return "TYPE4";
+      default: return "TYPE5";
+    endcase
+  endfunction
+
+  longint class_cycles[Classes];
+  int class_steps[Classes];
+  int class_nodes[Classes];
+  int cell_count[Classes][CellSizes][ListSizes];
+  bit node_in_loop = 0;
+  longint node_first_cand;
+  int node_step_count;
+  longint node_end_cycle;
+  bit node_end_seen = 0;
+  longint gap_cycles = 0;
+  int gap_count = 0;
+  int gap_max = 0;
+
+  initial begin
+    for (int c = 0; c < Classes; c++) begin
+      class_cycles[c] = 0;
+      class_steps[c] = 0;
+      class_nodes[c] = 0;
+      for (int t = 0; t < CellSizes; t++) begin
+        for (int l = 0; l < ListSizes; l++) cell_count[c][t][l] = 0;
       end
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n || tree_crc_end_valid || tree_crc_start_valid) begin
+      node_in_loop  = 0;
+      node_end_seen = 0;
+    end else begin
+      if (node_sort_cand_valid && !node_in_loop) begin
+        node_in_loop = 1;
+        node_first_cand = cycle;
+        node_step_count = 0;
+        if (node_end_seen) begin
+          gap_cycles += cycle - node_end_cycle;
+          gap_count++;
+          if (int'(cycle - node_end_cycle) > gap_max) gap_max = int'(cycle - node_end_cycle);
+        end
+      end
+      if (sort_eng_surv_valid) begin
+        node_step_count++;
+        if (sort_eng_surv.node_last) begin
+          int c;
+          int t;
+          c = int'(u_node.cmd_q.node_class);
+          t = int'(u_node.cmd_q.level);
+          class_cycles[c] += cycle - node_first_cand + 1;
+          class_steps[c] += node_step_count;
+          class_nodes[c]++;
+          if (t >= 3 && t <= 5) cell_count[c][t-3][int'(u_node.cmd_q.list_log2)]++;
+          node_in_loop = 0;
+          node_end_seen = 1;
+          node_end_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic print_class_steps();
+    for (int c = 0; c < Classes; c++) begin
+      if (class_steps[c] != 0) begin
+        $display("ENGINE %s: class %-5s %5d nodes, %5d list steps, %0d.%02d cycles per list step",
+                 test_name, class_name(c), class_nodes[c], class_steps[c],
+                 class_cycles[c] / class_steps[c], (100 * class_cycles[c] / class_steps[c]) % 100);
+      end
+    end
+    if (gap_count != 0) begin
+      $display("ENGINE %s: between nodes %0d.%02d cycles mean, %0d max", test_name,
+               gap_cycles / gap_count, (100 * gap_cycles / gap_count) % 100, gap_max);
+    end
+  endtask
+
+  // every class at sizes 8, 16 and 32 must be reached at every list size
+  task automatic check_cells();
+    int missing;
+    missing = 0;
+    for (int c = 0; c < Classes; c++) begin
+      string line;
+      line = $sformatf("ENGINE %s: cells %-5s", test_name, class_name(c));
+      for (int t = 0; t < CellSizes; t++) begin
+        line = {line, $sformatf("  size %2d:", 8 << t)};
+        for (int l = 0; l < ListSizes; l++) begin
+          line = {line, $sformatf(" %4d", cell_count[c][t][l])};
+          if (cell_count[c][t][l] == 0) begin
+            missing++;
+            fail($sformatf("class %s size %0d never reached at L=%0d", class_name(c), 8 << t, 1 << l));
+          end
+        end
+      end
+      $display("%s", line);
+    end
+    $display("ENGINE %s: %0d of %0d class, size and list-size cells reached", test_name,
+             Classes * CellSizes * ListSizes - missing, Classes * CellSizes * ListSizes);
+  endtask
 
   always @(posedge clk) begin
     if (event_log && rst_n) begin
@@ -453,6 +567,7 @@ module gal_engine_tb
                  node_crc_bits.bit_base, node_crc_bits.size, node_crc_bits.decode_last);
       end
       if (crc_tree_stop != stop_seen_q) $display("%0d stop %0d", cycle, crc_tree_stop);
+      if (crc_tree_applied) $display("%0d report stop %0d", cycle, crc_tree_stop);
       if (tree_crc_start_valid) $display("%0d start", cycle);
       if (srch_tree_start_valid || tree_srch_start_ready)
         $display(
@@ -760,7 +875,8 @@ module gal_engine_tb
     LLR_RANDOM,
     LLR_NOISY,
     LLR_CLEAN,
-    LLR_ZERO
+    LLR_ZERO,
+    LLR_TIES
   } llr_kind_e;
 
   function automatic job_t make_job(input int a, input int e, input int list_size,
@@ -805,6 +921,8 @@ module gal_engine_tb
         LLR_RANDOM: job.llr[i] = byte'($urandom_range(63));
         LLR_NOISY: job.llr[i] = channel_byte(sign * 8 + gauss(900));
         LLR_CLEAN: job.llr[i] = channel_byte(sign * (4 + int'($urandom_range(27))));
+        // one magnitude, one sign in five flipped, so that many candidates tie on metric
+        LLR_TIES: job.llr[i] = channel_byte((($urandom_range(4) == 0) ? -sign : sign) * 6);
         default: job.llr[i] = 8'd0;
       endcase
     end
@@ -830,6 +948,25 @@ module gal_engine_tb
       start_job(job);
     end
     drain();
+  endtask
+
+  // root classes of A = 5 to 8 at E = 32: TYPE4, TYPE3, SPC and RATE1
+  localparam int RootClass[4] = '{7, 6, 3, 1};
+
+  // a code whose schedule holds the class at the level, or a below zero when none was found
+  task automatic find_code(input int node_class, input int level, output int a, output int e);
+    int records[1536];
+    int count;
+    for (int tries = 0; tries < 20000; tries++) begin
+      a = 1 + int'($urandom_range(DciAMax - 1));
+      e = a + 24 + int'($urandom_range(1024 - a - 24));
+      count = gal_model_schedule(a, e, ClassMaskBuild, records, 512);
+      for (int i = 0; i < count; i++) begin
+        if (records[3*i] == level && records[3*i+2] == node_class) return;
+      end
+    end
+    a = -1;
+    e = -1;
   endtask
 
   initial begin
@@ -868,6 +1005,57 @@ module gal_engine_tb
       "noisy":  run_random(60, LLR_NOISY, 1'b0);
       "clean":  run_random(40, LLR_CLEAN, 1'b0);
       "zero":   run_random(20, LLR_ZERO, 1'b0);
+      "ties":   run_random(30, LLR_TIES, 1'b0);
+      "cover": begin
+        for (int list_log2 = 0; list_log2 < ListSizes; list_log2++) begin
+          for (int c = 0; c < 8; c++) begin
+            int n_log2;
+            int e;
+            int a;
+            n_log2 = DecLogNMin + int'($urandom_range(DecLogNMax - DecLogNMin));
+            e = (1 << (n_log2 - 1)) + int'($urandom_range(1 << n_log2));
+            a = pick_a(n_log2, e);
+            if (a > 0) start_job(make_job(a, e, 1 << list_log2, LLR_NOISY));
+          end
+          drain();
+        end
+        // codes drawn for the cells still missing
+        for (int c = 0; c < Classes; c++) begin
+          for (int t = 0; t < CellSizes; t++) begin
+            for (int l = 0; l < ListSizes; l++) begin
+              if (cell_count[c][t][l] == 0) begin
+                int a;
+                int e;
+                find_code(c, t + 3, a, e);
+                if (a > 0) begin
+                  start_job(make_job(a, e, 1 << l, LLR_NOISY));
+                  drain();
+                end
+              end
+            end
+          end
+        end
+        check_cells();
+      end
+      "roots": begin
+        // the only codes whose schedule is one node: N = 32 with K of 29 to 32
+        for (int a = 5; a <= 8; a++) begin
+          int records[1536];
+          int count;
+          count = gal_model_schedule(a, 32, ClassMaskBuild, records, 512);
+          if (count != 1 || records[0] != 5 || records[2] != RootClass[a-5]) begin
+            fail($sformatf("a %0d e 32: %0d nodes, first class %0d level %0d", a, count,
+                           records[2], records[0]));
+          end
+          for (int list_log2 = 0; list_log2 < ListSizes; list_log2++) begin
+            start_job(make_job(a, 32, 1 << list_log2, LLR_CLEAN));
+            start_job(make_job(a, 32, 1 << list_log2, LLR_NOISY));
+            start_job(make_job(a, 32, 1 << list_log2, LLR_ZERO));
+            start_job(make_job(a, 32, 1 << list_log2, LLR_TIES));
+          end
+        end
+        drain();
+      end
       "abort": begin
         for (int c = 0; c < 12; c++) begin
           job = make_job(40, 512, 8, LLR_NOISY);
@@ -917,8 +1105,11 @@ module gal_engine_tb
     endcase
 
     repeat (10) @(posedge clk);
-    $display("ENGINE %s: list-step loop %0d..%0d cycles, stop %0d cycles after node bits",
-             test_name, loop_min, loop_max, stop_delay_max);
+    $display("ENGINE %s: list-step loop %0d..%0d cycles, report %0d.%02d cycles after node bits (max %0d)",
+             test_name, loop_min, loop_max, (report_count != 0) ? report_delay_sum / report_count : 0,
+             (report_count != 0) ? (100 * report_delay_sum / report_count) % 100 : 0,
+             report_delay_max);
+    print_class_steps();
     if (cases_run == 0) fail("no case ran");
     if (errors == 0) $display("TEST engine_%s PASS (%0d decodes)", test_name, cases_run);
     else $display("TEST engine_%s FAIL (%0d errors)", test_name, errors);
