@@ -46,7 +46,7 @@ enum gal_node_class {
 };
 
 #define GAL_CLASS_MASK_BUILD 0x1ffu
-#define GAL_CLASS_MASK_FULL 0x1ffu
+#define GAL_CLASS_MASK_BASIC 0x003u
 
 /* one hypothesis's code, built from (A, E) */
 typedef struct {

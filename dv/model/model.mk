@@ -51,6 +51,7 @@ model-test: $(MODEL_BUILD)/gal_model_selftest $(MODEL_BUILD)/gal_model_nodecheck
 	run model-selftest $(MODEL_BUILD)/gal_model_selftest 3000 1; \
 	run model-nodecheck $(MODEL_BUILD)/gal_model_nodecheck 300 7; \
 	run model-cycles $(MODEL_BUILD)/gal_model_cycles; \
+	run model-survey $(MODEL_BUILD)/gal_model_cycles --survey; \
 	run model-py3gpp $(MODEL_PYTHON) dv/py/model_check.py \
 	  --lib $(MODEL_BUILD)/libgal_model.so --count 600 --seed 1 \
 	  --case-file $(MODEL_BUILD)/dpi_case.txt; \

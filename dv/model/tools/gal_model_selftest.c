@@ -102,7 +102,7 @@ static int u_consistent(const gal_code_t *code, const gal_result_t *result,
 
 static void check_clean_frames(gal_rng_t *rng, int frames) {
   static const int lists[4] = {1, 2, 4, 8};
-  static const uint32_t masks[2] = {GAL_CLASS_MASK_BUILD, GAL_CLASS_MASK_FULL};
+  static const uint32_t masks[2] = {GAL_CLASS_MASK_BUILD, GAL_CLASS_MASK_BASIC};
   int count[3] = {0, 0, 0}, frame;
 
   for (frame = 0; frame < frames; frame++) {
@@ -237,7 +237,7 @@ static void check_invalid(void) {
 /* a root that is one node, and erased input */
 static void check_corners(gal_rng_t *rng) {
   static const int lists[4] = {1, 2, 4, 8};
-  static const uint32_t masks[2] = {GAL_CLASS_MASK_BUILD, GAL_CLASS_MASK_FULL};
+  static const uint32_t masks[2] = {GAL_CLASS_MASK_BUILD, GAL_CLASS_MASK_BASIC};
   static const int payloads[2] = {8, 7};
   int p, li, mi, i;
 
@@ -258,7 +258,7 @@ static void check_corners(gal_rng_t *rng) {
         if (p == 0)
           CHECK(count == 1 && records[0].node_class == GAL_NODE_RATE1,
                 "a=8 e=32 root is not one RATE1 node");
-        if (p == 1 && mi == 1)
+        if (p == 1 && mi == 0)
           CHECK(count == 1 && records[0].node_class == GAL_NODE_SPC,
                 "a=7 e=32 root is not one SPC node");
         memset(&job, 0, sizeof(job));
@@ -273,7 +273,7 @@ static void check_corners(gal_rng_t *rng) {
         for (i = 0; i < e; i++) llr[i] = (int8_t)(coded[i] ? -5 : 5);
         llr[3] = (int8_t)(coded[3] ? 2 : -2);
         status = gal_decode(&job, llr, &result);
-        if (p == 0 || mi == 1) {
+        if (p == 0 || mi == 0) {
           /* the wrong bit is the least reliable: one flip or Wagner fixes it */
           expect = p == 0 ? lists[li] > 1 : 1;
           CHECK(status == expect, "root node a=%d list %d mask 0x%03x status %d",
@@ -304,7 +304,7 @@ static void check_corners(gal_rng_t *rng) {
     job.list_size = 1 << gal_rng_range(rng, 0, 3);
     job.rnti_count = gal_rng_range(rng, 1, 4);
     job.rnti[0] = (uint32_t)gal_rng_range(rng, 0, 65535);
-    job.class_mask = i & 1 ? GAL_CLASS_MASK_FULL : GAL_CLASS_MASK_BUILD;
+    job.class_mask = i & 1 ? GAL_CLASS_MASK_BASIC : GAL_CLASS_MASK_BUILD;
     status = gal_decode(&job, llr, &result);
     CHECK(status == 0 || status == 1, "erased frame a=%d e=%d status %d", a, e,
           status);
@@ -465,9 +465,9 @@ int main(int argc, char **argv) {
   check_wrong_rnti(&rng, 300);
   check_corners(&rng);
   check_brute_force(&rng, 4, 8, 2000, GAL_CLASS_MASK_BUILD);
-  check_brute_force(&rng, 4, 8, 2000, GAL_CLASS_MASK_FULL);
+  check_brute_force(&rng, 4, 8, 2000, GAL_CLASS_MASK_BASIC);
   check_brute_force(&rng, 5, 12, 1000, GAL_CLASS_MASK_BUILD);
-  check_brute_force(&rng, 5, 12, 1000, GAL_CLASS_MASK_FULL);
+  check_brute_force(&rng, 5, 12, 1000, GAL_CLASS_MASK_BASIC);
   check_brute_force_crc(&rng, 1000);
 
   if (failures) {
