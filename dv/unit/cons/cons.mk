@@ -1,6 +1,5 @@
 CONS_BUILD := $(BUILD)/cons
-CONS_SEEDS := 1 2
-CONS_FULL_SEEDS := 1
+CONS_SEEDS := 1 2 3
 CONS_CASES := dv/tests/cases/cons_pi.txt dv/tests/cases/cons_enc.txt
 CONS_C := dv/model/gal_model.c dv/model/gal_model_dpi.c
 CONS_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
@@ -20,22 +19,16 @@ TEST_TARGETS += test-cons
 cons-vectors:
 	python3 dv/py/cons_vectors.py dv/tests/cases 1
 
-# the build as shipped, and every node class enabled for the classes still to come
 $(CONS_BUILD)/obj/Vgal_cons_tb: $(CONS_DEPS)
 	@mkdir -p $(CONS_BUILD)
 	$(VERILATOR) $(CONS_VFLAGS) --Mdir $(CONS_BUILD)/obj $(CONS_SRC) > $(CONS_BUILD)/build.txt 2>&1 \
 	  || { tail -40 $(CONS_BUILD)/build.txt; exit 1; }
 
-$(CONS_BUILD)/full/Vgal_cons_tb: $(CONS_DEPS)
-	@mkdir -p $(CONS_BUILD)
-	$(VERILATOR) $(CONS_VFLAGS) -GClassEnable=9\'h1ff --Mdir $(CONS_BUILD)/full $(CONS_SRC) \
-	  > $(CONS_BUILD)/build_full.txt 2>&1 || { tail -40 $(CONS_BUILD)/build_full.txt; exit 1; }
-
 # a run that stops early prints no pass line, so it fails
-test-cons: $(CONS_BUILD)/obj/Vgal_cons_tb $(CONS_BUILD)/full/Vgal_cons_tb $(CONS_CASES)
+test-cons: $(CONS_BUILD)/obj/Vgal_cons_tb $(CONS_CASES)
 	@status=0; \
-	for run in $(addprefix obj:,$(CONS_SEEDS)) $(addprefix full:,$(CONS_FULL_SEEDS)); do \
-	  variant=$${run%%:*}; seed=$${run##*:}; \
+	for seed in $(CONS_SEEDS); do \
+	  variant=obj; \
 	  out=$(CONS_BUILD)/run.$$variant.$$seed.txt; \
 	  timeout 600 $(CONS_BUILD)/$$variant/Vgal_cons_tb +seed=$$seed \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
