@@ -216,60 +216,86 @@ RATE0 (frozen) or RATE1 (information).
      - Code
      - Information set of a node of size R
      - Sizes
-     - This build
    * - RATE0
      - 0
      - none
      - 1 to N
-     - yes
    * - RATE1
      - 1
      - all
      - 1 to 32
-     - yes
    * - REP
      - 2
      - {R-1}
      - 2 to 32
-     - no
    * - SPC
      - 3
      - all but {0}
      - 4 to 32
-     - no
    * - TYPE1
      - 4
      - {R-2, R-1}
      - 4 to 32
-     - no
    * - TYPE2
      - 5
      - {R-3, R-2, R-1}
      - 8 to 32
-     - no
    * - TYPE3
      - 6
      - all but {0, 1}
      - 8 to 32
-     - no
    * - TYPE4
      - 7
      - all but {0, 1, 2}
      - 8 to 32
-     - no
    * - TYPE5
      - 8
      - {R-5, R-3, R-2, R-1}
      - 8 to 32
-     - no
 
 Within these size ranges no frozen pattern matches two classes.
 
 A class-enable mask has bit c set when class code c may be emitted. Leaves
 are always emitted, whatever the mask. The build described here implements
-RATE0 and RATE1, so its mask is 0x003. The full class set has the mask
-0x1FF. The reference model takes the mask as a job input so that it can
-follow the RTL as built.
+every class, so its mask is 0x1FF (``ConsClassEnable``). The reference model
+takes the mask as a job input, and its self-test also decodes with the basic
+mask 0x003 (RATE0 and RATE1 only), whose schedules descend much further.
+
+Every class is emitted at sizes 8, 16 and 32 by some valid DECODE
+descriptor. A one-node schedule is rare. Only RATE0 is emitted above size
+32, and K >= 25, so the root is one node only at N = 32, which needs
+E <= 32. There the frozen set must be one class's pattern, and exactly four
+descriptors give one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - A
+     - E
+     - K
+     - Root class
+   * - 5
+     - 32
+     - 29
+     - TYPE4
+   * - 6
+     - 32
+     - 30
+     - TYPE3
+   * - 7
+     - 32
+     - 31
+     - SPC
+   * - 8
+     - 32
+     - 32
+     - RATE1
+
+``gal_model_cycles --survey`` (run by ``make model-test``) builds the
+schedule of every descriptor with A from 1 to 140 and E from K to 1,024 and
+reports both facts. A larger E gives the same frozen set as E = 1,024,
+because n1 is then above nmax and the code is in repetition mode with no
+pre-frozen index.
 
 Schedule
 ~~~~~~~~
@@ -716,24 +742,167 @@ own count. ``gal_model_cycles`` prints the count of any code.
      - List steps
      - Cycles
      - Target
-   * - This build (0x003)
-     - 80 (49 RATE0, 31 RATE1)
-     - 104
-     - 872
-     - 1,300
-   * - Full (0x1FF)
+   * - This build (0x1FF)
      - 21
      - 45
      - 341
      - 1,300
+   * - Basic (0x003)
+     - 80
+     - 104
+     - 872
+     - 1,300
+
+.. list-table:: Benchmark schedule of this build by class
+   :header-rows: 1
+
+   * - Class
+     - Nodes
+     - List steps
+   * - RATE0
+     - 5
+     - 5
+   * - RATE1
+     - 1
+     - 7
+   * - REP
+     - 6
+     - 6
+   * - SPC
+     - 3
+     - 21
+   * - TYPE1
+     - 1
+     - 1
+   * - TYPE2
+     - 1
+     - 1
+   * - TYPE5
+     - 4
+     - 4
 
 The figures are printed by ``gal_model_cycles`` under ``make model-test``.
 The count is fixed by the schedule and L, and an early end only shortens it.
+The RTL figures are in `Engine implementation`_.
+
+Engine implementation
+---------------------
+
+Node order
+~~~~~~~~~~
+
+gal_node sends the u bits of every node to gal_crc (``node_crc_bits``) one
+cycle after the node's codeword. gal_crc answers every such transfer with
+exactly one report (``crc_tree_applied``), in the cycle in which its path
+state holds the node's bits, and drives its stop level (``crc_tree_stop``)
+for that state in the same cycle. gal_tree samples the stop level only with
+a report. The next node's descent may run meanwhile, but its first list step
+is held until the report. A report with the stop level set ends the decode
+with no hit. Bits that gal_crc drops after an abort are reported as well, so
+gal_tree never waits on a transfer that gal_crc has discarded.
+
+Because every node waits for its report, the stop decision follows every
+node exactly as in the model, and no unit relies on the latency of another.
+
+LLR stage memories
+~~~~~~~~~~~~~~~~~~
+
+Each path slot has its own LLR stage memory of 8 rows of 64 LLRs (4,096
+bits). An f/g step reads two rows and writes up to 64 LLRs of one row of the
+same path in one cycle, which is 1,024 bits read and 512 bits written per
+cycle. The ASAP7 macros (the fakeram7 and fakeregfile LEFs of the platform)
+have one port of at most 256 bits, or one read and one write port of at most
+64 bits, and are at least 32 rows deep. Matching the width alone would take
+16 register-file macros per path, or 6 single-port macros with the two read
+rows and the written row always in different macros, each macro holding
+four times or more the rows that the memory needs. The memories are
+therefore flip-flop arrays behind the common wrapper ``gal_ram_2r1w_flop``,
+with asynchronous reads.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+.. list-table:: ``make test-engine``, full class set
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Budget or target
+   * - Benchmark decode (N = 512, K = 64, E = 432, L = 8), start to verdict
+     - 384 cycles, 45 list steps
+     - at most 1,300 cycles
+   * - List-step loop
+     - 4 to 5 cycles
+     - 6 cycles
+   * - Node bits to report
+     - 4.2 cycles mean, 7 at most
+     - none
+   * - Last survivors of a node to the first candidates of the next
+     - 8.5 cycles mean, 15 at most
+     - none
+
+Cycles per list step, from a node's first candidates to its last survivors,
+over the ``cover`` test (seed 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Nodes
+     - List steps
+     - Cycles per list step
+   * - RATE0
+     - 159
+     - 159
+     - 4.00
+   * - RATE1
+     - 53
+     - 142
+     - 4.00
+   * - REP
+     - 206
+     - 206
+     - 4.00
+   * - SPC
+     - 117
+     - 329
+     - 4.64
+   * - TYPE1
+     - 34
+     - 34
+     - 4.00
+   * - TYPE2
+     - 36
+     - 36
+     - 4.00
+   * - TYPE3
+     - 23
+     - 110
+     - 4.79
+   * - TYPE4
+     - 31
+     - 196
+     - 4.84
+   * - TYPE5
+     - 137
+     - 137
+     - 4.00
+
+A single-step node costs 4 cycles in the loop. The parity classes take a
+fifth cycle on every step after the first, in which the next pair flip is
+chosen. The benchmark decode takes 43 cycles more than the model's count,
+which leaves out the verdict output and any wait for a node's report.
+
+The ``cover`` test fails unless every class at sizes 8, 16 and 32 is
+decoded at every list size. The ``roots`` test decodes the four one-node
+roots at every list size, and the ``ties`` and ``zero`` tests give many
+candidates equal metrics.
 
 Error rate
 ----------
 
-The bit-true decoder (class mask 0x003, L = 8) is compared with a
+The bit-true decoder (class mask 0x003, L = 8, the basic set shipped when
+these runs were made) is compared with a
 floating-point CRC-aided list decoder (L = 8, bit by bit, exact f function
 and exact path metric, whole CRC checked at the end) on the same frames. The
 frames carry random payloads and a random RNTI over BPSK with AWGN. The SNR
@@ -798,7 +967,7 @@ byte i. Payload bit i is a\ :sub:`i`. On no hit the RNTI index and the
 absolute metric are -1 and the payload is 0. ``list_steps`` and ``nodes``
 count the list steps and nodes executed, up to an early end. The
 ``class_mask`` argument is the class-enable mask of `Node classes`_, so the
-RTL of this build is matched with 0x003.
+RTL of this build is matched with 0x1FF.
 
 With the environment variable ``GAL_MODEL_TRACE`` set to a file name, the
 model appends to that file one line when a decode starts, one line per list

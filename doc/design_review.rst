@@ -27,7 +27,9 @@ that covers the finding, or says plainly that none exists yet.
        is flagged. A metric abandonment rule with a per-job threshold ends
        noise decodes early.
      - Sticky flags and the early end: ``make test-crc`` (crc_flips,
-       crc_rnti) and ``make test-engine``. The abandonment rule is not built,
+       crc_rnti) and ``make test-engine``, where ``gal_tree_chk`` asserts that
+       no node's list step starts before gal_crc has reported the previous
+       node's bits. The abandonment rule is not built,
        and ``make model-noise`` measures 87.7% against the 45% target (a
        listed known issue).
    * - DR2
@@ -94,9 +96,10 @@ that covers the finding, or says plainly that none exists yet.
        close at 600 MHz with an 8-of-32 selection.
      - high
      - The loop is budgeted at 6 cycles per list step.
-     - ``make test-engine`` measures 4 cycles per list step and 1,029
-       cycles for the benchmark decode. No ``make synth`` timing of the loop
-       exists yet.
+     - ``make test-engine`` measures 4 to 5 cycles per list step and 384
+       cycles for the benchmark decode on the full class set, and prints the
+       cycles per list step of every class. No ``make synth`` timing of the
+       loop exists yet.
    * - DR10
      - A full decode is much shorter than planned, so the front end never hides
        behind it, and the search budget was miscounted.
