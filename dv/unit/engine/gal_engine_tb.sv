@@ -326,6 +326,17 @@ module gal_engine_tb
 
   bit check_q[$];
   int steps_q[$];
+  longint end_cycle_q[$];
+  longint abort_cycle = 0;
+  bit abort_seen_q = 0;
+  int aborts_late = 0;
+
+  // first cycle of each abort request, which the testbench holds until the verdict
+  always @(posedge clk) begin
+    if (srch_eng_abort && !abort_seen_q) abort_cycle = cycle;
+    abort_seen_q = srch_eng_abort;
+  end
+
   bit checking_steps = 0;
   int decode_tag = 0;
   int steps_seen = 0;
@@ -385,6 +396,7 @@ module gal_engine_tb
     end
     if (rst_n && tree_crc_end_valid) begin
       steps_q.push_back(steps_seen);
+      end_cycle_q.push_back(cycle);
       while (checking_steps && expected_steps.size() != 0 && expected_steps[0].tag == decode_tag)
       begin
         void'(expected_steps.pop_front());
@@ -521,14 +533,14 @@ module gal_engine_tb
   task automatic print_class_steps();
     for (int c = 0; c < Classes; c++) begin
       if (class_steps[c] != 0) begin
-        $display("ENGINE %s: class %-5s %5d nodes, %5d list steps, %0d.%02d cycles per list step",
+        $display("ENGINE %s: class %s: %0d nodes, %0d list steps, %0.2f cycles per list step",
                  test_name, class_name(c), class_nodes[c], class_steps[c],
-                 class_cycles[c] / class_steps[c], (100 * class_cycles[c] / class_steps[c]) % 100);
+                 real'(class_cycles[c]) / real'(class_steps[c]));
       end
     end
     if (gap_count != 0) begin
-      $display("ENGINE %s: between nodes %0d.%02d cycles mean, %0d max", test_name,
-               gap_cycles / gap_count, (100 * gap_cycles / gap_count) % 100, gap_max);
+      $display("ENGINE %s: between nodes %0.2f cycles mean, %0d max", test_name,
+               real'(gap_cycles) / real'(gap_count), gap_max);
     end
   endtask
 
@@ -773,23 +785,28 @@ module gal_engine_tb
   task automatic check_verdict(input gal_verdict_t verdict);
     result_t want;
     int steps;
+    longint end_cycle;
     if (result_q.size() == 0) begin
       fail("verdict without a decode");
       return;
     end
     want = result_q.pop_front();
     steps = (steps_q.size() != 0) ? steps_q.pop_front() : -1;
+    end_cycle = (end_cycle_q.size() != 0) ? end_cycle_q.pop_front() : 0;
     buffer_busy[want.buffer] = 1'b0;
     last_cycles = int'(first_valid_cycle - want.start_cycle);
     last_steps = steps;
     if (verdict.buffer != want.buffer[0] || verdict.tag != HypTagW'(want.tag)) begin
       fail("verdict buffer or tag differs from the start");
     end
-    if (want.job.abort_delay >= 0) begin
+    // an abort raised after the decode's end, or not yet raised, leaves an ordinary verdict
+    if (want.job.abort_delay >= 0 && abort_cycle >= want.start_cycle && abort_cycle <= end_cycle)
+    begin
       if (!verdict.aborted) fail("abort requested but the verdict is not aborted");
       if (verdict.hit) fail("aborted verdict reports a hit");
       return;
     end
+    if (want.job.abort_delay >= 0) aborts_late++;
     if (verdict.aborted) begin
       fail("verdict aborted without an abort");
       return;
@@ -1019,16 +1036,16 @@ module gal_engine_tb
           end
           drain();
         end
-        // codes drawn for the cells still missing
+        // codes drawn for the cells still missing, sent clean so that no early end cuts them short
         for (int c = 0; c < Classes; c++) begin
           for (int t = 0; t < CellSizes; t++) begin
             for (int l = 0; l < ListSizes; l++) begin
-              if (cell_count[c][t][l] == 0) begin
+              for (int tries = 0; tries < 3 && cell_count[c][t][l] == 0; tries++) begin
                 int a;
                 int e;
                 find_code(c, t + 3, a, e);
                 if (a > 0) begin
-                  start_job(make_job(a, e, 1 << l, LLR_NOISY));
+                  start_job(make_job(a, e, 1 << l, LLR_CLEAN));
                   drain();
                 end
               end
@@ -1059,7 +1076,7 @@ module gal_engine_tb
       "abort": begin
         for (int c = 0; c < 12; c++) begin
           job = make_job(40, 512, 8, LLR_NOISY);
-          job.abort_delay = int'($urandom_range(400));
+          job.abort_delay = int'($urandom_range(350));
           start_job(job);
           start_job(make_job(30, 256, 1 << $urandom_range(3), LLR_NOISY));
         end
@@ -1076,6 +1093,7 @@ module gal_engine_tb
           result_q.delete();
           check_q.delete();
           steps_q.delete();
+          end_cycle_q.delete();
           expected_steps.delete();
           buffer_busy = '0;
           checking_steps = 0;
@@ -1105,10 +1123,12 @@ module gal_engine_tb
     endcase
 
     repeat (10) @(posedge clk);
-    $display("ENGINE %s: list-step loop %0d..%0d cycles, report %0d.%02d cycles after node bits (max %0d)",
-             test_name, loop_min, loop_max, (report_count != 0) ? report_delay_sum / report_count : 0,
-             (report_count != 0) ? (100 * report_delay_sum / report_count) % 100 : 0,
+    $display("ENGINE %s: list-step loop %0d..%0d cycles, report %0.2f cycles after node bits (max %0d)",
+             test_name, loop_min, loop_max,
+             (report_count != 0) ? real'(report_delay_sum) / real'(report_count) : 0.0,
              report_delay_max);
+    if (aborts_late != 0) $display("ENGINE %s: %0d aborts came after the decode's end", test_name,
+                                   aborts_late);
     print_class_steps();
     if (cases_run == 0) fail("no case ran");
     if (errors == 0) $display("TEST engine_%s PASS (%0d decodes)", test_name, cases_run);
