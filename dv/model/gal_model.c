@@ -447,6 +447,7 @@ int gal_schedule_cycles(const gal_node_rec_t *records, int count, int n_log2,
 typedef struct {
   int pm;
   int flag;
+  uint32_t reliability;
   uint32_t crc_state;
   uint32_t rnti_mask;
   uint32_t x;
@@ -482,9 +483,7 @@ typedef struct {
   uint32_t rnti[GAL_RNTI_MAX];
   uint32_t column[GAL_A_MAX];
 
-  int abandon_enable;
   uint32_t abandon_threshold;
-  uint64_t root_magnitude;
 
   path_t pool[POOL_SIZE];
   int slot_buffer[GAL_LIST_MAX];
@@ -895,6 +894,43 @@ static void trace_step(decoder_t *dec, const gal_node_rec_t *node, int step,
   fputc('\n', dec->trace);
 }
 
+/* magnitude sum of the node LLRs, weighted by the node's frozen share */
+static uint32_t node_reliability(int node_class, int level, const int16_t *y) {
+  int size = 1 << level, frozen, k;
+  uint32_t sum = 0;
+
+  for (k = 0; k < size; k++) sum += (uint32_t)llr_abs(y[k]);
+  switch (node_class) {
+    case GAL_NODE_RATE0:
+      return sum;
+    case GAL_NODE_RATE1:
+      frozen = 0;
+      break;
+    case GAL_NODE_REP:
+      frozen = size - 1;
+      break;
+    case GAL_NODE_TYPE1:
+      frozen = size - 2;
+      break;
+    case GAL_NODE_TYPE2:
+      frozen = size - 3;
+      break;
+    case GAL_NODE_TYPE5:
+      frozen = size - 4;
+      break;
+    case GAL_NODE_SPC:
+      frozen = 1;
+      break;
+    case GAL_NODE_TYPE3:
+      frozen = 2;
+      break;
+    default:
+      frozen = 3;
+      break;
+  }
+  return ((uint32_t)frozen * sum) >> level;
+}
+
 static void decode_node(decoder_t *dec, const gal_node_rec_t *node, int first) {
   int steps = gal_node_steps(node->node_class, node->level, dec->list_size);
   int size = 1 << node->level, s, step;
@@ -909,6 +945,8 @@ static void decode_node(decoder_t *dec, const gal_node_rec_t *node, int first) {
     if (size <= 32)
       node_begin(path, node->node_class, node_llr(dec, path, node->level),
                  size);
+    path->reliability += node_reliability(
+        node->node_class, node->level, node_llr(dec, path, node->level));
   }
 
   for (step = 0; step < steps; step++) {
@@ -948,27 +986,29 @@ static int all_flagged(decoder_t *dec) {
   return 1;
 }
 
+/* best unflagged path against the reliability of its decisions */
 static int abandon(decoder_t *dec, int decided) {
-  uint64_t best = UINT64_MAX;
+  uint64_t metric, bound;
+  path_t *best = NULL;
   int s;
-  if (!dec->abandon_enable || !dec->abandon_threshold) return 0;
+  if (!dec->abandon_threshold) return 0;
   for (s = 0; s < GAL_LIST_MAX; s++) {
     path_t *path;
     if (!dec->slot_valid[s]) continue;
     path = slot_path(dec, s);
-    if (!path->flag && (uint64_t)(path->pm + dec->acc) < best)
-      best = (uint64_t)(path->pm + dec->acc);
+    if (!path->flag && (!best || path->pm < best->pm)) best = path;
   }
-  if (best == UINT64_MAX) return 0;
-  return (best * (uint64_t)dec->n << 16) >
-         (uint64_t)dec->abandon_threshold * dec->root_magnitude *
-             (uint64_t)decided;
+  if (!best) return 0;
+  metric = (uint64_t)(best->pm + dec->acc) * (uint64_t)decided
+           << GAL_ABANDON_FRAC_BITS;
+  bound = (uint64_t)dec->abandon_threshold * best->reliability << dec->n_log2;
+  return metric > bound;
 }
 
 static decoder_t *decoder_new(int n_log2, const uint8_t *frozen,
                               const int16_t *root, int list_size) {
   decoder_t *dec = (decoder_t *)calloc(1, sizeof(decoder_t));
-  int s, i;
+  int s;
   if (!dec) {
     fprintf(stderr, "gal_model: out of memory\n");
     abort();
@@ -982,7 +1022,6 @@ static decoder_t *decoder_new(int n_log2, const uint8_t *frozen,
     dec->slot_buffer[s] = s;
     dec->slot_valid[s] = s == 0;
   }
-  for (i = 0; i < dec->n; i++) dec->root_magnitude += (uint64_t)llr_abs(root[i]);
   return dec;
 }
 
@@ -1021,7 +1060,7 @@ int gal_decode(const gal_job_t *job, const int8_t *channel_llr,
   result->rnti_index = -1;
   result->abs_metric = -1;
   if (!valid_list_size(job->list_size) || job->rnti_count < 1 ||
-      job->rnti_count > GAL_RNTI_MAX)
+      job->rnti_count > GAL_RNTI_MAX || job->abandon_threshold > GAL_ABANDON_MAX)
     return -1;
   if (gal_code_build(job->a, job->e, &code) != 0) return -1;
 
@@ -1050,7 +1089,6 @@ int gal_decode(const gal_job_t *job, const int8_t *channel_llr,
   for (i = 0; i < job->rnti_count; i++) dec->rnti[i] = job->rnti[i] & 0xffffu;
   for (i = 0; i < code.a; i++)
     dec->column[i] = gal_crc24c_column(code.a + 23 - i);
-  dec->abandon_enable = job->abandon_enable;
   dec->abandon_threshold = job->abandon_threshold;
   dec->trace = trace;
   dec->pool[0].crc_state = gal_crc_init_state(code.a);

@@ -25,6 +25,9 @@ extern "C" {
 #define GAL_ACC_MAX ((1 << 20) - 1)
 #define GAL_CYCLES_PER_STEP 6
 #define GAL_FG_WIDTH 64
+#define GAL_ABANDON_FRAC_BITS 16
+#define GAL_ABANDON_MAX 0xffffu
+#define GAL_ABANDON_DEFAULT 0x5600u
 
 enum gal_rm_mode {
   GAL_RM_REPETITION = 0,
@@ -76,8 +79,7 @@ typedef struct {
   int rnti_count;
   uint32_t rnti[GAL_RNTI_MAX];
   uint32_t class_mask;
-  uint32_t abandon_threshold; /* candidate rule, used only when enabled */
-  int abandon_enable;
+  uint32_t abandon_threshold; /* 16 fraction bits, 0 disables */
   FILE *trace;                /* overrides GAL_MODEL_TRACE when set */
 } gal_job_t;
 

@@ -38,7 +38,6 @@ int gal_model_decode(int a, int e, int list_size, int rnti_count, int rnti0,
   job.rnti[3] = (uint32_t)rnti3;
   job.class_mask = (uint32_t)class_mask;
   job.abandon_threshold = (uint32_t)threshold;
-  job.abandon_enable = threshold != 0;
 
   /* six-bit two's complement in the low bits of each byte */
   count = e > 0 && e <= GAL_E_MAX ? e : 0;

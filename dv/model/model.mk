@@ -11,11 +11,17 @@ MODEL_HDR := $(MODEL_DIR)/gal_model.h $(MODEL_DIR)/tools/gal_model_rng.h
 # C sources for a testbench that imports gal_model_dpi.svh
 MODEL_DPI_SRC := $(MODEL_DIR)/gal_model.c $(MODEL_DIR)/gal_model_dpi.c
 
-# error-rate runs: SNR ranges bracket 1% BLER, 6 LSBs per noise sigma
+# error-rate runs: SNR ranges bracket 1% BLER, 6 LSBs per noise sigma, the
+# default abandonment threshold unless MODEL_ABANDON overrides it
 MODEL_BLER_FRAMES ?= 20000
 MODEL_BLER_SCALE ?= 6
+MODEL_ABANDON ?=
+MODEL_ABANDON_ARG := $(if $(MODEL_ABANDON),--abandon $(MODEL_ABANDON))
 MODEL_BLER_512 := --a 40 --e 432 --snr -8.5:-6:0.25
+MODEL_BLER_512_AL8 := --a 40 --e 864 --snr -11:-9.5:0.25
+MODEL_BLER_512_AL16 := --a 40 --e 1728 --snr -14:-12.5:0.25
 MODEL_BLER_128 := --a 16 --e 128 --snr -6.5:-3:0.25
+MODEL_NOISE_E := 432 864 1728
 
 $(MODEL_BUILD)/gal_model_%: $(MODEL_DIR)/tools/gal_model_%.c $(MODEL_SRC) $(MODEL_HDR)
 	@mkdir -p $(MODEL_BUILD)
@@ -35,7 +41,8 @@ $(MODEL_BUILD)/dpi/Vgal_model_dpi_tb: $(MODEL_DIR)/tools/gal_model_dpi_tb.sv \
 	  --top-module gal_model_dpi_tb --Mdir $(MODEL_BUILD)/dpi \
 	  $(MODEL_DIR)/tools/gal_model_dpi_tb.sv $(MODEL_DPI_SRC)
 
-.PHONY: model-test model-bler model-bler-512 model-bler-128 model-noise
+.PHONY: model-test model-bler model-bler-512 model-bler-512-al8 model-bler-512-al16
+.PHONY: model-bler-128 model-noise
 
 TEST_TARGETS += model-test
 
@@ -57,16 +64,28 @@ model-test: $(MODEL_BUILD)/gal_model_selftest $(MODEL_BUILD)/gal_model_nodecheck
 	run model-dpi $(MODEL_BUILD)/dpi/Vgal_model_dpi_tb +case=$(MODEL_BUILD)/dpi_case.txt; \
 	exit $$status
 
-model-bler: model-bler-512 model-bler-128
+model-bler: model-bler-512 model-bler-512-al8 model-bler-512-al16 model-bler-128
 
 model-bler-512: $(MODEL_BUILD)/gal_model_bler
 	$(MODEL_BUILD)/gal_model_bler $(MODEL_BLER_512) --frames $(MODEL_BLER_FRAMES) \
-	  --scale $(MODEL_BLER_SCALE) --seed 1
+	  --scale $(MODEL_BLER_SCALE) --seed 1 $(MODEL_ABANDON_ARG)
+
+model-bler-512-al8: $(MODEL_BUILD)/gal_model_bler
+	$(MODEL_BUILD)/gal_model_bler $(MODEL_BLER_512_AL8) --frames $(MODEL_BLER_FRAMES) \
+	  --scale $(MODEL_BLER_SCALE) --seed 4 $(MODEL_ABANDON_ARG)
+
+model-bler-512-al16: $(MODEL_BUILD)/gal_model_bler
+	$(MODEL_BUILD)/gal_model_bler $(MODEL_BLER_512_AL16) --frames $(MODEL_BLER_FRAMES) \
+	  --scale $(MODEL_BLER_SCALE) --seed 5 $(MODEL_ABANDON_ARG)
 
 model-bler-128: $(MODEL_BUILD)/gal_model_bler
 	$(MODEL_BUILD)/gal_model_bler $(MODEL_BLER_128) --frames $(MODEL_BLER_FRAMES) \
-	  --scale $(MODEL_BLER_SCALE) --seed 2
+	  --scale $(MODEL_BLER_SCALE) --seed 2 $(MODEL_ABANDON_ARG)
 
 model-noise: $(MODEL_BUILD)/gal_model_bler
-	$(MODEL_BUILD)/gal_model_bler --noise --a 40 --e 432 --frames 2000 \
-	  --scale $(MODEL_BLER_SCALE) --seed 3
+	@status=0; \
+	for e in $(MODEL_NOISE_E); do \
+	  $(MODEL_BUILD)/gal_model_bler --noise --a 40 --e $$e --frames 2000 \
+	    --scale $(MODEL_BLER_SCALE) --seed 3 $(MODEL_ABANDON_ARG) || status=1; \
+	done; \
+	exit $$status

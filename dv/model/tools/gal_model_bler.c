@@ -9,6 +9,7 @@
 #define SNR_POINTS_MAX 64
 #define TARGET_BLER 0.01
 #define TARGET_GAP_DB 0.25
+#define TARGET_NOISE_TIME 0.45
 
 typedef struct {
   int a;
@@ -46,7 +47,7 @@ static int parse(int argc, char **argv, options_t *opt) {
   opt->snr_step = 0.25;
   opt->scale = 6.0;
   opt->class_mask = GAL_CLASS_MASK_BUILD;
-  opt->abandon = 0;
+  opt->abandon = GAL_ABANDON_DEFAULT;
   opt->noise = 0;
   opt->run_float = 1;
   for (i = 1; i < argc; i++) {
@@ -116,7 +117,7 @@ static int run_bler(const options_t *opt, const gal_code_t *code) {
   for (x = opt->snr_start; x <= opt->snr_stop + 1e-9 && points < SNR_POINTS_MAX;
        x += opt->snr_step) {
     double sigma = sqrt(1.0 / (2.0 * pow(10.0, x / 10.0)));
-    int errors_bit = 0, errors_float = 0;
+    int errors_bit = 0, errors_float = 0, abandoned = 0, missed = 0;
     for (frame = 0; frame < opt->frames; frame++) {
       uint8_t payload[GAL_A_MAX], coded[GAL_E_MAX], float_payload[GAL_A_MAX];
       int8_t llr[GAL_E_MAX];
@@ -133,7 +134,6 @@ static int run_bler(const options_t *opt, const gal_code_t *code) {
       job.rnti[0] = (uint32_t)gal_rng_range(&rng, 0, 65535);
       job.class_mask = opt->class_mask;
       job.abandon_threshold = opt->abandon;
-      job.abandon_enable = opt->abandon != 0;
       for (i = 0; i < opt->a; i++) payload[i] = gal_rng_next(&rng) & 1;
       gal_encode(code, payload, job.rnti[0], coded);
       for (i = 0; i < opt->e; i++) {
@@ -144,6 +144,15 @@ static int run_bler(const options_t *opt, const gal_code_t *code) {
       if (gal_decode(&job, llr, &result) != 1 || result.rnti_index != 0 ||
           memcmp(result.payload, payload, (size_t)opt->a) != 0)
         errors_bit++;
+
+      /* a missed detection is a frame the rule ends that decodes without it */
+      if (result.early_end == 2) {
+        abandoned++;
+        job.abandon_threshold = 0;
+        if (gal_decode(&job, llr, &result) == 1 && result.rnti_index == 0 &&
+            memcmp(result.payload, payload, (size_t)opt->a) == 0)
+          missed++;
+      }
       if (opt->run_float &&
           (gal_float_decode(code, soft, 8, 1, job.rnti, &float_index,
                             float_payload) != 1 ||
@@ -154,8 +163,9 @@ static int run_bler(const options_t *opt, const gal_code_t *code) {
     snr[points] = x;
     rate_bit[points] = (double)errors_bit / opt->frames;
     rate_float[points] = (double)errors_float / opt->frames;
-    printf("snr %6.2f dB frames %d bit-true errors %5d bler %.5f", x,
-           opt->frames, errors_bit, rate_bit[points]);
+    printf("snr %6.2f dB frames %d bit-true errors %5d bler %.5f abandoned "
+           "%5d missed %4d",
+           x, opt->frames, errors_bit, rate_bit[points], abandoned, missed);
     if (opt->run_float)
       printf(" float errors %5d bler %.5f", errors_float, rate_float[points]);
     printf("\n");
@@ -183,7 +193,7 @@ static int run_bler(const options_t *opt, const gal_code_t *code) {
 /* noise-only hypotheses: decode time and false alarms */
 static int run_noise(const options_t *opt) {
   gal_rng_t rng;
-  double time_sum = 0;
+  double time_sum = 0, share;
   int frame, i, hits = 0, flagged = 0, abandoned = 0, full = 0;
 
   rng.state = opt->seed;
@@ -199,7 +209,6 @@ static int run_noise(const options_t *opt) {
     job.rnti[0] = (uint32_t)gal_rng_range(&rng, 0, 65535);
     job.class_mask = opt->class_mask;
     job.abandon_threshold = opt->abandon;
-    job.abandon_enable = opt->abandon != 0;
     for (i = 0; i < opt->e; i++)
       llr[i] = (int8_t)quantize(gal_rng_gauss(&rng), opt->scale);
     hits += gal_decode(&job, llr, &result) == 1;
@@ -208,13 +217,14 @@ static int run_noise(const options_t *opt) {
     full = result.full_cycles;
     time_sum += (double)result.cycles / result.full_cycles;
   }
+  share = time_sum / opt->frames;
   printf("noise a=%d e=%d list=%d mask=0x%03x abandon=%u frames %d: mean "
          "decode time %.1f%% of the full %d cycles, %d ended on flags, %d "
-         "abandoned, %d false alarms\n",
+         "abandoned, %d false alarms, target at most %.0f%%: %s\n",
          opt->a, opt->e, opt->list_size, opt->class_mask, opt->abandon,
-         opt->frames, 100.0 * time_sum / opt->frames, full, flagged, abandoned,
-         hits);
-  return 0;
+         opt->frames, 100.0 * share, full, flagged, abandoned, hits,
+         100.0 * TARGET_NOISE_TIME, share <= TARGET_NOISE_TIME ? "met" : "MISSED");
+  return share <= TARGET_NOISE_TIME ? 0 : 1;
 }
 
 int main(int argc, char **argv) {
@@ -232,9 +242,9 @@ int main(int argc, char **argv) {
     return 2;
   }
   printf("code a=%d k=%d e=%d n=%d mode=%d, list %d, class mask 0x%03x, "
-         "BPSK AWGN, snr is Es/N0, channel llr = clamp(round(%.3f * r / "
-         "sigma), -31, 31)\n",
+         "abandonment threshold 0x%04x, BPSK AWGN, snr is Es/N0, channel llr "
+         "= clamp(round(%.3f * r / sigma), -31, 31)\n",
          opt.a, code.k, opt.e, code.n, code.mode, opt.list_size,
-         opt.class_mask, opt.scale);
+         opt.class_mask, opt.abandon, opt.scale);
   return opt.noise ? run_noise(&opt) : run_bler(&opt, &code);
 }
