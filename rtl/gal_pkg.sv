@@ -28,6 +28,12 @@ package gal_pkg;
   localparam int unsigned PmMaxVal = (1 << PmW) - 1;
   localparam int unsigned AbsPmW = 20;
 
+  // abandonment: 16 fraction bits of threshold, reliability sums of node llr magnitudes
+  localparam int unsigned AbandonW = 16;
+  localparam int unsigned AbandonFracBits = 16;
+  localparam int unsigned RelW = 16;
+  localparam int unsigned DecidedW = DecLogNMax + 1;
+
   // code sizes
   localparam int unsigned DciAMax = 140;
   localparam int unsigned DciAW = 8;
@@ -243,6 +249,7 @@ package gal_pkg;
     logic [RntiMax-1:0][RntiW-1:0] rnti;
     logic [RntiCountW-1:0] rnti_count;
     logic [ListLogW-1:0] list_log2;
+    logic [AbandonW-1:0] threshold;
     logic [SchedCountW-1:0] node_count;
   } gal_hyp_ctx_t;
 
@@ -315,6 +322,12 @@ package gal_pkg;
     logic decode_last;
   } gal_node_bits_t;
 
+  // reliability of the node for each slot that enters it, and the positions decided after it
+  typedef struct packed {
+    logic [ListMax-1:0][RelW-1:0] rel;
+    logic [DecidedW-1:0] decided;
+  } gal_node_rel_t;
+
   typedef struct packed {
     logic buffer;
     logic [HypTagW-1:0] tag;
@@ -341,26 +354,32 @@ package gal_pkg;
   localparam int unsigned CrcBitsW = CrcChunks * CrcLanes;
   // crc_tree_stop reflects a node's bits 3 + G cycles after node_crc_bits_valid, where G
   // counts the groups of 8 u positions holding an information bit (at least 1), provided
-  // no survivor map or other node bits arrive in between
+  // no survivor map or other node bits arrive in between. With a non-zero abandonment
+  // threshold it also waits until 8 cycles after the node's last survivor map, which the
+  // engine sends 2 cycles before the bits.
   localparam int unsigned CrcStopLatency = 3 + NodeMax / CrcLanes;
 
-  typedef enum logic [1:0] {
-    CRC_OP_START = 2'd0,
-    CRC_OP_MAP   = 2'd1,
-    CRC_OP_BITS  = 2'd2,
-    CRC_OP_END   = 2'd3
+  typedef enum logic [2:0] {
+    CRC_OP_START = 3'd0,
+    CRC_OP_MAP   = 3'd1,
+    CRC_OP_BITS  = 3'd2,
+    CRC_OP_END   = 3'd3,
+    CRC_OP_REL   = 3'd4
   } gal_crc_op_e;
 
-  // one node bits group (CrcLanes u positions), a survivor map, or a decode boundary
+  // one node bits group (CrcLanes u positions), a survivor map, a node's reliabilities, or a
+  // decode boundary
   typedef struct packed {
     gal_crc_op_e kind;
     gal_survivors_t surv;
+    gal_node_rel_t rel;
     logic [CrcLanes-1:0] info;
     logic [CrcLanes-1:0] crc;
     logic [CrcLanes-1:0][DciCrcW-1:0] col;
     logic [ListMax-1:0][CrcLanes-1:0] u;
     logic [CrcChunkW-1:0] chunk;
     logic [2*CrcLanes-1:0][CrcLanes-1:0] place;
+    logic group_last;
     logic aborted;
   } gal_crc_op_t;
 
@@ -483,6 +502,7 @@ package gal_pkg;
     logic [DciAW-1:0] size1;
     logic [CceCountW-1:0] cce_count;
     logic [CandListCountW-1:0] cand_count;
+    logic [AbandonW-1:0] threshold;
     logic [RingIdxW-1:0] ring;
   } gal_srch_job_t;
 

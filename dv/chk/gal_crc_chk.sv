@@ -11,6 +11,7 @@ module gal_crc_chk
     input logic                                         sort_eng_surv_valid,
     input logic                                         node_crc_bits_valid,
     input gal_node_bits_t                               node_crc_bits,
+    input logic                                         node_crc_rel_valid,
     input gal_hyp_ctx_t   [1:0]                         cons_eng_ctx,
     input logic           [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi,
     input logic                                         crc_srch_verdict_valid,
@@ -23,6 +24,10 @@ module gal_crc_chk
     input logic            [  DciKW-1:0] decode_k,
     input logic            [  DciKW-1:0] info_count,
     input logic                          path_end,
+    input logic                          path_start,
+    input logic                          path_map,
+    input logic                          path_node_done,
+    input logic                          path_rel_pending,
     input logic            [ListMax-1:0] path_slot_valid,
     input logic            [ListMax-1:0] path_slot_fail,
     input logic            [ListMax-1:0] path_winner,
@@ -129,6 +134,30 @@ module gal_crc_chk
           !(node_crc_bits_valid || sort_eng_surv_valid || tree_crc_start_valid))
   else $error("gal_crc_chk: a decode end in the same cycle as another engine event");
 
+  a_rel_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_crc_rel_valid |->
+          !(node_crc_bits_valid || sort_eng_surv_valid || tree_crc_start_valid || tree_crc_end_valid))
+  else $error("gal_crc_chk: node reliabilities in the same cycle as another engine event");
+
+  // every node's first survivor map finds that node's reliabilities waiting
+  logic node_first_map_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_first_map_q <= 1'b0;
+    end else if (path_start || path_node_done) begin
+      node_first_map_q <= 1'b1;
+    end else if (path_map) begin
+      node_first_map_q <= 1'b0;
+    end
+  end
+
+  a_rel_before_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (path_map && node_first_map_q) |-> path_rel_pending)
+  else $error("gal_crc_chk: a node's first survivor map came before its reliabilities");
+
   a_info_count :
   assert property (@(posedge clk) disable iff (!rst_n) info_count <= decode_k)
   else $error("gal_crc_chk: more information bits than K");
@@ -183,6 +212,7 @@ bind gal_crc gal_crc_chk u_chk (
     .sort_eng_surv_valid   (sort_eng_surv_valid),
     .node_crc_bits_valid   (node_crc_bits_valid),
     .node_crc_bits         (node_crc_bits),
+    .node_crc_rel_valid    (node_crc_rel_valid),
     .cons_eng_ctx          (cons_eng_ctx),
     .cons_crc_pi           (cons_crc_pi),
     .crc_srch_verdict_valid(crc_srch_verdict_valid),
@@ -193,6 +223,10 @@ bind gal_crc gal_crc_chk u_chk (
     .decode_k              (decode_k_q),
     .info_count            (info_count_q),
     .path_end              (u_path.op_end && u_path.path_op_ready),
+    .path_start            (u_path.op_start),
+    .path_map              (u_path.op_map),
+    .path_node_done        (u_path.op_bits && u_path.path_op.group_last),
+    .path_rel_pending      (u_path.rel_pending_q),
     .path_slot_valid       (u_path.slot_valid_q),
     .path_slot_fail        (u_path.slot_fail),
     .path_winner           (u_path.winner),

@@ -22,6 +22,7 @@ MODEL_BLER_512_AL8 := --a 40 --e 864 --snr -11:-9.5:0.25
 MODEL_BLER_512_AL16 := --a 40 --e 1728 --snr -14:-12.5:0.25
 MODEL_BLER_128 := --a 16 --e 128 --snr -6.5:-3:0.25
 MODEL_NOISE_E := 432 864 1728
+MODEL_NOISE_FRAMES ?= 2000
 
 $(MODEL_BUILD)/gal_model_%: $(MODEL_DIR)/tools/gal_model_%.c $(MODEL_SRC) $(MODEL_HDR)
 	@mkdir -p $(MODEL_BUILD)
@@ -85,7 +86,7 @@ model-bler-128: $(MODEL_BUILD)/gal_model_bler
 model-noise: $(MODEL_BUILD)/gal_model_bler
 	@status=0; \
 	for e in $(MODEL_NOISE_E); do \
-	  $(MODEL_BUILD)/gal_model_bler --noise --a 40 --e $$e --frames 2000 \
+	  $(MODEL_BUILD)/gal_model_bler --noise --a 40 --e $$e --frames $(MODEL_NOISE_FRAMES) \
 	    --scale $(MODEL_BLER_SCALE) --seed 3 $(MODEL_ABANDON_ARG) || status=1; \
 	done; \
 	exit $$status

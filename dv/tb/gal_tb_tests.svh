@@ -303,7 +303,7 @@
     d = good_decode(); d.e_len = 16'd8193; cases.push_back('{"decode_e_8193", d});
     d = good_decode(); d.e_len = 16'hFFFF; cases.push_back('{"decode_e_ffff", d});
     d = good_decode(); d.e_len = 16'd0; cases.push_back('{"decode_e_0", d});
-    d = good_decode(); d.threshold = 32'h1; cases.push_back('{"decode_threshold", d});
+    d = good_decode(); d.threshold = 32'h0001_0000; cases.push_back('{"decode_threshold", d});
     d = good_decode(); d.cand_addr = 64'h100; cases.push_back('{"decode_cand_addr", d});
     d = good_decode(); d.size1 = 16'd40; cases.push_back('{"decode_size1", d});
     d = good_decode(); d.cce_count = 16'd1; cases.push_back('{"decode_cce_count", d});

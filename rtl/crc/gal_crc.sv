@@ -13,6 +13,8 @@ module gal_crc
     input  gal_survivors_t    sort_eng_surv,
     input  logic              node_crc_bits_valid,
     input  gal_node_bits_t    node_crc_bits,
+    input  logic              node_crc_rel_valid,
+    input  gal_node_rel_t     node_crc_rel,
     output logic              crc_tree_stop,
 
     // hypothesis context
@@ -97,6 +99,10 @@ module gal_crc
       intake_event.kind = CRC_OP_BITS;
       intake_event.data = intake_bits;
       intake_push = intake_active_q && !intake_abort_q;
+    end else if (node_crc_rel_valid) begin
+      intake_event.kind = CRC_OP_REL;
+      intake_event.data = EventDataW'(node_crc_rel);
+      intake_push = intake_active_q && !intake_abort_q;
     end
   end
 
@@ -146,6 +152,8 @@ module gal_crc
   logic [DciKW-1:0] decode_k_q;
   logic [RntiCountW-1:0] decode_rnti_count_q;
   logic [RntiMax-1:0][RntiW-1:0] decode_rnti_q;
+  logic [AbandonW-1:0] decode_threshold_q;
+  logic [LogNW-1:0] decode_n_log2_q;
   logic seq_decode_q;
   logic [DciKW-1:0] info_count_q;
   logic [GroupIdxW-1:0] group_q;
@@ -241,8 +249,10 @@ module gal_crc
     seq_op = '0;
     seq_op.kind = event_head.kind;
     seq_op.surv = gal_survivors_t'(event_head.data[$bits(gal_survivors_t)-1:0]);
+    seq_op.rel = gal_node_rel_t'(event_head.data[$bits(gal_node_rel_t)-1:0]);
     seq_op.aborted = event_head.data[0];
     seq_op.chunk = CrcChunkW'(info_count_q >> LaneIdxW);
+    seq_op.group_last = !group_more;
     seq_op.info = group_info;
     for (int s = 0; s < ListMax; s++) begin
       seq_op.u[s] = head_bits.u[s][group_cur*CrcLanes+:CrcLanes];
@@ -269,6 +279,8 @@ module gal_crc
       decode_k_q <= '0;
       decode_rnti_count_q <= '0;
       decode_rnti_q <= '0;
+      decode_threshold_q <= '0;
+      decode_n_log2_q <= '0;
     end else begin
       if (seq_advance) begin
         seq_valid_q <= 1'b1;
@@ -288,6 +300,8 @@ module gal_crc
             decode_k_q <= cons_eng_ctx[head_start.buffer].k;
             decode_rnti_count_q <= cons_eng_ctx[head_start.buffer].rnti_count;
             decode_rnti_q <= cons_eng_ctx[head_start.buffer].rnti;
+            decode_threshold_q <= cons_eng_ctx[head_start.buffer].threshold;
+            decode_n_log2_q <= cons_eng_ctx[head_start.buffer].n_log2;
           end
           CRC_OP_BITS: begin
             info_count_q <= info_count_q + DciKW'(group_count);
@@ -331,6 +345,7 @@ module gal_crc
   // path state, checks and winner
 
   logic path_all_flagged;
+  logic path_abandon;
   logic path_out_valid;
   logic out_path_ready;
   gal_crc_winner_t path_out_winner;
@@ -347,8 +362,11 @@ module gal_crc
       .decode_k         (decode_k_q),
       .decode_rnti_count(decode_rnti_count_q),
       .decode_rnti      (decode_rnti_q),
+      .decode_threshold (decode_threshold_q),
+      .decode_n_log2    (decode_n_log2_q),
       .col_seed         (col_seed),
       .path_all_flagged (path_all_flagged),
+      .path_abandon     (path_abandon),
       .path_out_valid   (path_out_valid),
       .out_path_ready   (out_path_ready),
       .path_out_winner  (path_out_winner)
@@ -365,8 +383,8 @@ module gal_crc
       if (seq_valid_q && path_op_ready && (seq_op_q.kind == CRC_OP_START)) begin
         path_decode_q <= seq_decode_q;
       end
-      crc_tree_stop <= path_all_flagged && intake_active_q && !tree_crc_end_valid &&
-          (path_decode_q == intake_decode_q);
+      crc_tree_stop <= (path_all_flagged || path_abandon) && intake_active_q &&
+          !tree_crc_end_valid && (path_decode_q == intake_decode_q);
     end
   end
 

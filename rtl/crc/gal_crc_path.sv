@@ -15,9 +15,12 @@ module gal_crc_path
     input logic [     DciKW-1:0]            decode_k,
     input logic [RntiCountW-1:0]            decode_rnti_count,
     input logic [   RntiMax-1:0][RntiW-1:0] decode_rnti,
+    input logic [  AbandonW-1:0]            decode_threshold,
+    input logic [     LogNW-1:0]            decode_n_log2,
     input logic [   DciCrcW-1:0]            col_seed,
 
     output logic path_all_flagged,
+    output logic path_abandon,
 
     output logic            path_out_valid,
     input  logic            out_path_ready,
@@ -31,6 +34,7 @@ module gal_crc_path
     logic [DciCrcW-1:0] parity;
     logic [RntiMax-1:0] rnti_mask;
     logic fail;
+    logic [RelW-1:0] rel;
     logic [CrcBitsW-1:0] bits;
   } slot_t;
 
@@ -42,13 +46,23 @@ module gal_crc_path
   logic op_map;
   logic op_bits;
   logic op_end;
+  logic op_rel;
+  logic op_hold;
+  logic calc_busy;
+
+  // the last group of node bits and the end wait for the abandonment test of the last map, so
+  // that it and the fail flags settle together
+  assign op_hold = path_op_valid && calc_busy && (path_op.kind == CRC_OP_END ||
+      (path_op.kind == CRC_OP_BITS && path_op.group_last));
 
   assign op_start = path_op_valid && (path_op.kind == CRC_OP_START);
   assign op_map = path_op_valid && (path_op.kind == CRC_OP_MAP);
-  assign op_bits = path_op_valid && (path_op.kind == CRC_OP_BITS);
-  assign op_end = path_op_valid && (path_op.kind == CRC_OP_END);
+  assign op_bits = path_op_valid && (path_op.kind == CRC_OP_BITS) && !op_hold;
+  assign op_end = path_op_valid && (path_op.kind == CRC_OP_END) && !op_hold;
+  assign op_rel = path_op_valid && (path_op.kind == CRC_OP_REL);
+
   // one winner can wait here while the previous verdict is deinterleaved
-  assign path_op_ready = !op_end || !path_out_valid || out_path_ready;
+  assign path_op_ready = !op_hold && (!op_end || !path_out_valid || out_path_ready);
 
   // decode context, taken at the start so that the next decode can set up behind this one
 
@@ -57,6 +71,8 @@ module gal_crc_path
   logic [DciAW-1:0] ctx_a_q;
   logic [DciKW-1:0] ctx_k_q;
   logic [RntiMax-1:0][RntiW-1:0] ctx_rnti_q;
+  logic [AbandonW-1:0] ctx_threshold_q;
+  logic [LogNW-1:0] ctx_n_log2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,12 +81,43 @@ module gal_crc_path
       ctx_a_q <= '0;
       ctx_k_q <= '0;
       ctx_rnti_q <= '0;
+      ctx_threshold_q <= '0;
+      ctx_n_log2_q <= '0;
     end else if (op_start) begin
       ctx_buffer_q <= decode_buffer;
       ctx_tag_q <= decode_tag;
       ctx_a_q <= decode_a;
       ctx_k_q <= decode_k;
       ctx_rnti_q <= decode_rnti;
+      ctx_threshold_q <= decode_threshold;
+      ctx_n_log2_q <= decode_n_log2;
+    end
+  end
+
+  // node reliabilities, added to each slot at the node's first survivor map
+
+  logic rel_pending_q;
+  logic [ListMax-1:0][RelW-1:0] rel_node_q;
+  logic [DecidedW-1:0] decided_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_pending_q <= 1'b0;
+      decided_q <= '0;
+    end else if (op_start) begin
+      rel_pending_q <= 1'b0;
+      decided_q <= '0;
+    end else if (op_rel) begin
+      rel_pending_q <= 1'b1;
+      decided_q <= path_op.rel.decided;
+    end else if (op_map) begin
+      rel_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_rel) begin
+      rel_node_q <= path_op.rel.rel;
     end
   end
 
@@ -170,6 +217,10 @@ module gal_crc_path
         if (path_op.surv.valid[s]) begin
           slot_q[s] <= slot_q[path_op.surv.source[s][CandIdxW-1-:SlotIdxW]];
           slot_q[s].metric <= path_op.surv.metric[s];
+          if (rel_pending_q) begin
+            slot_q[s].rel <= slot_q[path_op.surv.source[s][CandIdxW-1-:SlotIdxW]].rel +
+                rel_node_q[path_op.surv.source[s][CandIdxW-1-:SlotIdxW]];
+          end
         end
       end
     end else if (op_bits) begin
@@ -201,6 +252,43 @@ module gal_crc_path
 
   assign path_all_flagged = (|slot_valid_q) && ((slot_valid_q & ~slot_fail) == '0);
 
+  // abandonment test of every slot, pipelined behind each survivor map
+
+  logic calc_start_q;
+  logic [ListMax-1:0][PmW-1:0] slot_metric;
+  logic [ListMax-1:0][RelW-1:0] slot_rel;
+  logic [ListMax-1:0] slot_over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calc_start_q <= 1'b0;
+    end else begin
+      calc_start_q <= op_map && (ctx_threshold_q != '0);
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < ListMax; s++) begin
+      slot_metric[s] = slot_q[s].metric;
+      slot_rel[s] = slot_q[s].rel;
+    end
+  end
+
+  gal_crc_abandon u_abandon (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .calc_clear (op_start),
+      .calc_start (calc_start_q),
+      .slot_metric(slot_metric),
+      .slot_rel   (slot_rel),
+      .acc        (acc_q),
+      .threshold  (ctx_threshold_q),
+      .n_log2     (ctx_n_log2_q),
+      .decided    (decided_q),
+      .calc_busy  (calc_busy),
+      .slot_over  (slot_over)
+  );
+
 
   // winner: lowest metric among valid unflagged slots, ties to the lower slot
 
@@ -222,6 +310,9 @@ module gal_crc_path
     end
   end
 
+  // the best unflagged slot decides, so a flagged slot never ends a decode
+  assign path_abandon = (ctx_threshold_q != '0) && ((winner & slot_over) != '0);
+
   gal_crc_winner_t end_winner;
 
   always_comb begin
@@ -231,7 +322,7 @@ module gal_crc_path
     end_winner.a = ctx_a_q;
     end_winner.k = ctx_k_q;
     end_winner.aborted = path_op.aborted;
-    end_winner.hit = |winner && !path_op.aborted;
+    end_winner.hit = |winner && !path_op.aborted && !path_abandon;
     end_winner.acc = acc_q;
     for (int s = 0; s < ListMax; s++) begin
       if (winner[s]) begin

@@ -23,6 +23,8 @@ module gal_node
     // verilator lint_on UNUSEDSIGNAL
     output logic                                                node_crc_bits_valid,
     output gal_node_bits_t                                      node_crc_bits,
+    output logic                                                node_crc_rel_valid,
+    output gal_node_rel_t                                       node_crc_rel,
     output logic                                                node_tree_x_valid,
     output logic           [ListMax-1:0][NodeMax-1:0]           node_tree_x,
     output logic                                                node_tree_bits_valid,
@@ -158,6 +160,7 @@ module gal_node
   logic [ListMax-1:0][RepCountW-1:0] spc_count;
   logic [ListMax-1:0][NodeMax-1:0] prep_least;
   logic [ListMax-1:0][SumW-1:0] prep_neg_sum;
+  logic [ListMax-1:0][SumW-1:0] prep_mag_sum;
   // lane sums feed only the repetition classes
   // verilator lint_off UNUSEDSIGNAL
   logic [ListMax-1:0][LaneMax-1:0][LaneSumW-1:0] prep_lane_zero;
@@ -186,6 +189,7 @@ module gal_node
         .prep_rank4    (prep_rank4[path]),
         .prep_least    (prep_least[path]),
         .prep_neg_sum  (prep_neg_sum[path]),
+        .prep_mag_sum  (prep_mag_sum[path]),
         .prep_lane_zero(prep_lane_zero[path]),
         .prep_lane_one (prep_lane_one[path])
     );
@@ -536,6 +540,28 @@ module gal_node
       end
     end
   end
+
+  // node reliability for abandonment
+
+  logic node_first_beat;
+
+  assign node_first_beat = (state_q == NODE_IDLE || state_q == NODE_PREP) && beat_accept &&
+      tree_node_llr_first;
+
+  gal_node_rel u_rel (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .node_first_beat   (node_first_beat),
+      .prep_valid        (prep_valid_q),
+      .prep_last         (prep_last_q),
+      .prep_mag_sum      (prep_mag_sum),
+      .issue_first       (issue_first),
+      .node_class        (cmd_q.node_class),
+      .level             (cmd_q.level),
+      .bit_base          (cmd_q.bit_base),
+      .node_crc_rel_valid(node_crc_rel_valid),
+      .node_crc_rel      (node_crc_rel)
+  );
 
   // node result
 

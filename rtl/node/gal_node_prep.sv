@@ -17,6 +17,7 @@ module gal_node_prep
     output logic [NodeMax-1:0][NodeLogMax-1:0] prep_rank4,
     output logic [NodeMax-1:0]                 prep_least,
     output logic [   SumW-1:0]                 prep_neg_sum,
+    output logic [   SumW-1:0]                 prep_mag_sum,
     output logic [LaneMax-1:0][  LaneSumW-1:0] prep_lane_zero,
     output logic [LaneMax-1:0][  LaneSumW-1:0] prep_lane_one
 );
@@ -55,6 +56,8 @@ module gal_node_prep
   logic [FgWidth-1:0][MagW-1:0] mag;
   logic [FgWidth-1:0] hard;
   logic [SumW-1:0] neg_sum;
+  logic [FgWidth-1:0][MagW-1:0] mag_term;
+  logic [SumW-1:0] mag_sum;
   logic [NodeMax-1:0][NodeMax-1:0] beaten_by;
   logic [NodeMax-1:0][NodeLogMax-1:0] rank;
   logic [NodeMax-1:0][NodeLogMax-1:0] rank2;
@@ -73,7 +76,12 @@ module gal_node_prep
     for (int lane = 0; lane < FgWidth; lane++) begin
       neg_term[lane] = (lane_used[lane] && hard[lane]) ? mag[lane] : '0;
     end
-    neg_sum   = sum_tree(neg_term);
+    neg_sum = sum_tree(neg_term);
+
+    for (int lane = 0; lane < FgWidth; lane++) begin
+      mag_term[lane] = lane_used[lane] ? mag[lane] : '0;
+    end
+    mag_sum   = sum_tree(mag_term);
 
     // magnitudes by lane k mod 8, for the repetition classes
     lane_zero = '0;
@@ -121,6 +129,7 @@ module gal_node_prep
       prep_rank4   <= rank4;
       prep_least   <= least;
       prep_neg_sum <= neg_sum;
+      prep_mag_sum <= mag_sum;
       prep_lane_zero <= lane_zero;
       prep_lane_one <= lane_one;
     end

@@ -373,6 +373,7 @@ module gal_srch_front
         srch_cons_build.ctx.rnti       <= ready_job.rnti;
         srch_cons_build.ctx.rnti_count <= ready_job.rnti_count;
         srch_cons_build.ctx.list_log2  <= ready_job.list_log2;
+        srch_cons_build.ctx.threshold  <= ready_job.threshold;
         srch_cons_build.ctx.node_count <= '0;
       end
     end

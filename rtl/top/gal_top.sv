@@ -186,6 +186,8 @@ module gal_top
   gal_survivors_t sort_eng_surv;
   logic node_crc_bits_valid;
   gal_node_bits_t node_crc_bits;
+  logic node_crc_rel_valid;
+  gal_node_rel_t node_crc_rel;
   logic tree_crc_start_valid;
   gal_engine_start_t tree_crc_start;
   logic tree_crc_end_valid;
@@ -528,7 +530,9 @@ module gal_top
       .sort_eng_surv_valid (sort_eng_surv_valid),
       .sort_eng_surv       (sort_eng_surv),
       .node_crc_bits_valid (node_crc_bits_valid),
-      .node_crc_bits       (node_crc_bits)
+      .node_crc_bits       (node_crc_bits),
+      .node_crc_rel_valid  (node_crc_rel_valid),
+      .node_crc_rel        (node_crc_rel)
   );
 
   gal_sort u_sort (
@@ -551,6 +555,8 @@ module gal_top
       .sort_eng_surv         (sort_eng_surv),
       .node_crc_bits_valid   (node_crc_bits_valid),
       .node_crc_bits         (node_crc_bits),
+      .node_crc_rel_valid    (node_crc_rel_valid),
+      .node_crc_rel          (node_crc_rel),
       .cons_eng_ctx          (cons_eng_ctx),
       .cons_crc_pi           (cons_crc_pi),
       .srch_eng_abort        (srch_eng_abort),

@@ -1,5 +1,5 @@
 CRC_BUILD := $(BUILD)/crc
-CRC_TESTS := clean flips dense crcpos rnti abort accsat reset close
+CRC_TESTS := clean flips dense crcpos rnti abort accsat reset close abandon abandon_random
 CRC_SEEDS := 1 2
 CRC_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_crc_tb
@@ -15,7 +15,8 @@ $(CRC_BUILD)/obj/Vgal_crc_tb: rtl/gal_pkg.sv rtl/common/gal_fifo.sv rtl/crc/crc.
 	  -F rtl/crc/crc.f dv/chk/gal_crc_chk.sv dv/unit/crc/gal_crc_tb.sv > $(CRC_BUILD)/build.txt 2>&1 \
 	  || { tail -40 $(CRC_BUILD)/build.txt; exit 1; }
 
-# expected flags, stop levels and verdicts come from py3gpp's CRC and interleaver
+# expected flags, stop levels and verdicts come from py3gpp's CRC and interleaver, and from
+# the abandonment rule computed in the case generator
 test-crc: $(CRC_BUILD)/obj/Vgal_crc_tb
 	@status=0; \
 	for test in $(CRC_TESTS); do \

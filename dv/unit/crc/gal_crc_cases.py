@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Decode scenarios for the gal_crc testbench.
 
-Each scenario plays the list engine's side of one decode: survivor maps,
-node bits with their information masks, and the end. The expected fail
-flags, RNTI masks, stop level and verdict are computed here from the CRC of
-py3gpp (nrCRCEncode, through nr_polar.dci_crc) and the input interleaver of
-py3gpp (helper.polar_precode_interleave).
+Each scenario plays the list engine's side of one decode: node
+reliabilities, survivor maps, node bits with their information masks, and
+the end. The expected fail flags, RNTI masks, stop level and verdict are
+computed here from the CRC of py3gpp (nrCRCEncode, through
+nr_polar.dci_crc) and the input interleaver of py3gpp
+(helper.polar_precode_interleave). The abandonment rule is computed here
+from its definition in the decoder chapter.
 
 Usage: gal_crc_cases.py <test> <seed> <output file>
 """
@@ -27,12 +29,14 @@ PM_MAX = 4095
 ACC_MAX = (1 << 20) - 1
 NODE_MAX = 32
 RNTI_MAX = 4
+REL_MAX = (1 << 16) - 1
+FRAC_BITS = 16
 
 
 class Decode:
     """One decode: the job, its true frame and the state of every path slot."""
 
-    def __init__(self, rng, a, list_log2, rntis, rnti_tx, buffer, tag):
+    def __init__(self, rng, a, list_log2, rntis, rnti_tx, buffer, tag, threshold=0, n_log2=9):
         self.rng = rng
         self.a = a
         self.k = a + 24
@@ -51,17 +55,31 @@ class Decode:
         self.acc = 0
         self.lines = []
         self.crc_cache = {}
+        self.threshold = threshold
+        self.n_log2 = n_log2
+        self.rel = [0] * LIST_MAX
+        self.rel_node = None
+        self.positions = 0
+        self.abandons = 0
 
     def emit(self, line):
         self.lines.append(line)
 
     def header(self):
         rnti_words = self.rntis + [0] * (RNTI_MAX - len(self.rntis))
-        self.emit("case %d %d %d %d %s %d %d" % (
+        self.emit("case %d %d %d %d %s %d %d %d %d" % (
             self.a, self.k, self.list_log2, len(self.rntis),
-            " ".join("%d" % r for r in rnti_words), self.buffer, self.tag))
+            " ".join("%d" % r for r in rnti_words), self.buffer, self.tag, self.threshold,
+            self.n_log2))
         self.emit("pi " + " ".join("%d" % p for p in self.pi))
         self.emit("start")
+
+    # node reliabilities, taken by each slot at the node's first survivor map
+
+    def node_rel(self, size, rel_max):
+        self.positions += size
+        self.rel_node = [self.rng.randint(0, rel_max) for _ in range(LIST_MAX)]
+        self.emit("rel %d %s" % (self.positions, " ".join("%d" % r for r in self.rel_node)))
 
     # survivor maps
 
@@ -78,6 +96,7 @@ class Decode:
         if min_metric is None:
             min_metric = rng.randint(0, PM_MAX) if rng.randrange(3) else 0
         new_bits = []
+        new_rel = []
         valid = 0
         sources = [0] * LIST_MAX
         new_metrics = [0] * LIST_MAX
@@ -86,14 +105,48 @@ class Decode:
             sources[i] = c
             new_metrics[i] = metrics[i]
             new_bits.append(list(self.bits[c // CAND_PER_PATH]))
+            parent = c // CAND_PER_PATH
+            extra = self.rel_node[parent] if self.rel_node is not None else 0
+            new_rel.append((self.rel[parent] + extra) & REL_MAX)
         for i in range(LIST_MAX):
             self.valid[i] = i < len(chosen)
             self.metric[i] = new_metrics[i]
             self.bits[i] = new_bits[i] if i < len(chosen) else []
+            self.rel[i] = new_rel[i] if i < len(chosen) else 0
+        self.rel_node = None
         self.acc = min(ACC_MAX, self.acc + min_metric)
         self.emit("map %02x %s %s %d" % (
             valid, " ".join("%d" % s for s in sources),
             " ".join("%d" % m for m in new_metrics), min_metric))
+
+    def map_fixed(self, sources, metrics, min_metric):
+        """A survivor map with chosen candidates, in ascending candidate order."""
+        valid = 0
+        padded = [0] * LIST_MAX
+        new_metrics = [0] * LIST_MAX
+        parents = [c // CAND_PER_PATH for c in sources]
+        new_bits = [list(self.bits[p]) for p in parents]
+        new_rel = [(self.rel[p] + (self.rel_node[p] if self.rel_node else 0)) & REL_MAX
+                   for p in parents]
+        for i, c in enumerate(sources):
+            valid |= 1 << i
+            padded[i] = c
+            new_metrics[i] = metrics[i]
+        for i in range(LIST_MAX):
+            self.valid[i] = i < len(sources)
+            self.metric[i] = new_metrics[i]
+            self.bits[i] = new_bits[i] if i < len(sources) else []
+            self.rel[i] = new_rel[i] if i < len(sources) else 0
+        self.rel_node = None
+        self.acc = min(ACC_MAX, self.acc + min_metric)
+        self.emit("map %02x %s %s %d" % (
+            valid, " ".join("%d" % c for c in padded),
+            " ".join("%d" % m for m in new_metrics), min_metric))
+
+    def node_rel_fixed(self, size, rels):
+        self.positions += size
+        self.rel_node = rels + [0] * (LIST_MAX - len(rels))
+        self.emit("rel %d %s" % (self.positions, " ".join("%d" % r for r in self.rel_node)))
 
     # node bits
 
@@ -165,6 +218,27 @@ class Decode:
     def all_flagged(self):
         return all(self.slot_state(s)[1] for s in range(LIST_MAX) if self.valid[s])
 
+    def best_unflagged(self):
+        best = None
+        for s in range(LIST_MAX):
+            if self.valid[s] and not self.slot_state(s)[1]:
+                if best is None or self.metric[s] < self.metric[best]:
+                    best = s
+        return best
+
+    def abandoned(self):
+        """The rule after a node: metric * D * 2^16 > threshold * R * N for the best unflagged path."""
+        if not self.threshold:
+            return False
+        best = self.best_unflagged()
+        if best is None:
+            return False
+        metric = self.metric[best] + self.acc
+        return (metric * self.positions << FRAC_BITS) > (self.threshold * self.rel[best] << self.n_log2)
+
+    def stopped(self):
+        return self.all_flagged() or self.abandoned()
+
     def expect_flags(self):
         valid = 0
         fail = 0
@@ -176,15 +250,18 @@ class Decode:
                 mask, flag, _ = self.slot_state(s)
                 fail |= int(flag) << s
             masks.append(mask)
+        stop = self.stopped()
+        if stop and not self.all_flagged():
+            self.abandons += 1
         self.emit("flags %02x %02x %s %d" % (valid, fail, " ".join("%x" % m for m in masks),
-                                              int(self.all_flagged())))
+                                              int(stop)))
 
     # end and verdict
 
     def end(self, aborted=False):
         self.emit("end %d" % int(aborted))
         best = None
-        if not aborted:
+        if not aborted and not self.abandoned():
             for s in range(LIST_MAX):
                 if not self.valid[s]:
                     continue
@@ -224,15 +301,25 @@ def random_rntis(rng, count):
     return [rng.randrange(1 << 16) for _ in range(count)]
 
 
-def run_decode(d, counts, flip_rate, steps_max=3, stop_early=True, flips_at=None, abort_at=None):
+def node_size(count):
+    return min(NODE_MAX, 1 << (max(count, 1) - 1).bit_length())
+
+
+def run_decode(d, counts, flip_rate, steps_max=3, stop_early=True, flips_at=None, abort_at=None,
+               rel_max=4064, metric_max=PM_MAX, min_max=None):
     d.header()
     if abort_at == -1:
         d.emit("abort")
         d.end(aborted=True)
         return
+    # reliability sums stay within 16 bits, as they do in any valid decode
+    rel_max = min(rel_max, REL_MAX // max(1, len(counts)))
     for index, count in enumerate(counts):
+        size = node_size(count)
+        d.node_rel(size, rel_max)
         for _ in range(d.rng.randint(1, steps_max)):
-            d.map()
+            low = None if min_max is None else d.rng.randint(0, min_max)
+            d.map(metric_max=metric_max, min_metric=low)
         if abort_at is not None and index == abort_at:
             d.emit("abort")
             d.end(aborted=True)
@@ -248,9 +335,27 @@ def run_decode(d, counts, flip_rate, steps_max=3, stop_early=True, flips_at=None
                 elif s != 0 and d.rng.random() < flip_rate:
                     local.append(i)
             flips[s] = local
-        d.node(count, flips=flips)
-        if stop_early and d.all_flagged():
+        d.node(count, size=size, flips=flips)
+        if stop_early and d.stopped():
             break
+    d.end()
+
+
+def two_node_case(d, metrics, rels, flip_first):
+    """Two slots whose metrics, reliabilities and fail flags are chosen.
+
+    The first node is frozen and splits slot 0 into two slots with reliability
+    100 each. The second holds all K bits, adds rels to the two slots, and
+    flips a CRC bit on slot 0 when flip_first is set.
+    """
+    d.header()
+    d.node_rel_fixed(32, [100])
+    d.map_fixed([0, 1], [0, 0], 0)
+    d.node(0, size=32)
+    d.node_rel_fixed(32, rels)
+    d.map_fixed([0, 4], metrics, 0)
+    flips = {0: [d.pi.index(d.a)]} if flip_first else {}
+    d.node(d.k, size=32, flips=flips)
     d.end()
 
 
@@ -352,11 +457,59 @@ def generate(test, seed):
             d.header()
             counts = plan_nodes(rng, d.k)
             for count in counts:
+                d.node_rel(node_size(count), 100)
                 for _ in range(300 // len(counts) + 1):
                     d.map(min_metric=PM_MAX)
-                d.node(count)
+                d.node(count, size=node_size(count))
             d.end()
             out += d.lines
+    elif test == "abandon":
+        # exact boundary: metric 5, D = 64, R = 4096 and N = 512 meet at threshold 10
+        for threshold, rnti_count in ((10, 1), (9, 1), (10, 3), (9, 2)):
+            rntis = random_rntis(rng, rnti_count)
+            d = new(1, 0, rntis, rntis[0])
+            d.threshold, d.n_log2 = threshold, 9
+            d.header()
+            d.node_rel_fixed(32, [2048])
+            d.map_fixed([0], [0], 0)
+            d.node(0, size=32)
+            d.node_rel_fixed(32, [2048])
+            d.map_fixed([0], [3], 2)
+            d.node(d.k, size=32)
+            d.end()
+            out += d.lines
+        # the best unflagged slot decides: slot 0 would end the decode at threshold 400, slot 1
+        # would not; ties go to the lower slot; the last node's test can drop a passing path
+        for metrics, rels, flip, threshold in (
+                ([10, 50], [10, 5000], True, 400),
+                ([10, 50], [10, 5000], False, 400),
+                ([10, 50], [10, 5000], False, 800),
+                ([10, 50], [10, 5000], False, 0),
+                ([20, 20], [10, 5000], False, 400),
+                ([20, 20], [5000, 10], False, 400),
+                ([20, 20], [5000, 10], True, 400)):
+            rntis = random_rntis(rng, rng.randint(1, 4))
+            d = new(1, 1, rntis, rntis[0])
+            d.threshold, d.n_log2 = threshold, 9
+            two_node_case(d, metrics, rels, flip)
+            out += d.lines
+    elif test == "abandon_random":
+        abandons = 0
+        for n in range(150):
+            a = rng.randint(1, 140)
+            rntis = random_rntis(rng, rng.randint(1, 4))
+            d = new(a, rng.randrange(4), rntis, rntis[rng.randrange(len(rntis))])
+            counts = plan_nodes(rng, d.k)
+            total = sum(node_size(c) for c in counts)
+            d.n_log2 = max(5, min(9, (total - 1).bit_length() + rng.randrange(2)))
+            d.threshold = int(2 ** rng.uniform(4, 16)) if n % 10 else (1 << 16) - 1
+            run_decode(d, counts, flip_rate=rng.choice([0.0, 0.01, 0.05]),
+                       rel_max=rng.choice([200, 1000, 4064]), metric_max=rng.choice([50, 400]),
+                       min_max=rng.choice([0, 20, 100]))
+            abandons += d.abandons
+            out += d.lines
+        if abandons < 20 or abandons > 130:
+            raise SystemExit("abandon_random: %d of 150 decodes abandoned, want a mix" % abandons)
     else:
         raise SystemExit("unknown test " + test)
     out.append("done")

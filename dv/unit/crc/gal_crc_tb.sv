@@ -13,6 +13,8 @@ module gal_crc_tb;
   gal_survivors_t sort_eng_surv;
   logic node_crc_bits_valid;
   gal_node_bits_t node_crc_bits;
+  logic node_crc_rel_valid;
+  gal_node_rel_t node_crc_rel;
   gal_hyp_ctx_t [1:0] cons_eng_ctx;
   logic [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi;
   logic srch_eng_abort;
@@ -32,6 +34,8 @@ module gal_crc_tb;
       .sort_eng_surv         (sort_eng_surv),
       .node_crc_bits_valid   (node_crc_bits_valid),
       .node_crc_bits         (node_crc_bits),
+      .node_crc_rel_valid    (node_crc_rel_valid),
+      .node_crc_rel          (node_crc_rel),
       .cons_eng_ctx          (cons_eng_ctx),
       .cons_crc_pi           (cons_crc_pi),
       .srch_eng_abort        (srch_eng_abort),
@@ -59,6 +63,13 @@ module gal_crc_tb;
   int pairs;
   int pairs_overlapped;
   bit overlap_seen;
+
+  // posedges since reset, to time the stop check from the last map and bits
+  longint edges;
+
+  always @(posedge clk) begin
+    edges <= edges + 1;
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -157,6 +168,7 @@ module gal_crc_tb;
     tree_crc_end_valid = 1'b0;
     sort_eng_surv_valid = 1'b0;
     node_crc_bits_valid = 1'b0;
+    node_crc_rel_valid = 1'b0;
     sort_eng_surv = gal_survivors_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
   endtask
 
@@ -164,7 +176,9 @@ module gal_crc_tb;
     int fd;
     int code;
     string word;
-    int a, k, list_log2, rnti_count, buffer, tag;
+    int a, k, list_log2, rnti_count, buffer, tag, threshold, n_log2;
+    longint map_edge;
+    longint bits_edge;
     int rnti[RntiMax];
     int value;
     int valid;
@@ -175,12 +189,15 @@ module gal_crc_tb;
     gal_verdict_t want;
     gal_survivors_t surv;
     gal_node_bits_t bits;
+    gal_node_rel_t rel;
     int cur_buffer;
     int groups;
     bit skipping;
     int cases_read;
 
     decodes = 0;
+    map_edge = 0;
+    bits_edge = 0;
     cur_buffer = 0;
     skipping = 1'b0;
     cases_read = 0;
@@ -219,7 +236,7 @@ module gal_crc_tb;
           cases_read++;
           code = $fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d",
               a,
               k,
               list_log2,
@@ -229,7 +246,9 @@ module gal_crc_tb;
               rnti[2],
               rnti[3],
               buffer,
-              tag
+              tag,
+              threshold,
+              n_log2
           );
           while (buffer_busy[buffer]) @(negedge clk);
           buffer_busy[buffer] = 1'b1;
@@ -240,6 +259,8 @@ module gal_crc_tb;
           cons_eng_ctx[buffer].k = DciKW'(k);
           cons_eng_ctx[buffer].rnti_count = RntiCountW'(rnti_count);
           cons_eng_ctx[buffer].list_log2 = ListLogW'(list_log2);
+          cons_eng_ctx[buffer].threshold = AbandonW'(threshold);
+          cons_eng_ctx[buffer].n_log2 = LogNW'(n_log2);
           for (int r = 0; r < RntiMax; r++) begin
             cons_eng_ctx[buffer].rnti[r] = RntiW'(rnti[r]);
           end
@@ -282,6 +303,7 @@ module gal_crc_tb;
           @(negedge clk);
           sort_eng_surv_valid = 1'b1;
           sort_eng_surv = surv;
+          map_edge = edges;
           pulse_clear();
           if (dense) step_gap(1, 1);
           else if (close_ends) @(negedge clk);
@@ -300,6 +322,7 @@ module gal_crc_tb;
           @(negedge clk);
           node_crc_bits_valid = 1'b1;
           node_crc_bits = bits;
+          bits_edge = edges;
           pulse_clear();
 
           // the stop level is looked at exactly when it must reflect these bits; in dense and
@@ -327,7 +350,11 @@ module gal_crc_tb;
           for (int g = 0; g < NodeMax / CrcLanes; g++) begin
             groups += int'(|bits.info_mask[g*CrcLanes+:CrcLanes]);
           end
-          repeat (2 + ((groups > 0) ? groups : 1)) @(negedge clk);
+          // with the rule on, the last group waits for the abandonment test of the last map
+          while (edges < bits_edge + 3 + ((groups > 0) ? groups : 1) ||
+                 (threshold != 0 && edges < map_edge + 8)) begin
+            @(negedge clk);
+          end
           code = $fscanf(fd, "%s %x %x", word, valid, fail);
           for (int s = 0; s < ListMax; s++) begin
             code = $fscanf(fd, "%x", mask[s]);
@@ -358,6 +385,20 @@ module gal_crc_tb;
           end
           flags_checked++;
           stops_seen += all_flagged;
+        end
+        "rel": begin
+          rel = gal_node_rel_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+          code = $fscanf(fd, "%d", value);
+          rel.decided = DecidedW'(value);
+          for (int s = 0; s < ListMax; s++) begin
+            code = $fscanf(fd, "%d", value);
+            rel.rel[s] = RelW'(value);
+          end
+          @(negedge clk);
+          node_crc_rel_valid = 1'b1;
+          node_crc_rel = rel;
+          pulse_clear();
+          if (!dense && !close_ends) step_gap(0, 2);
         end
         "hold": begin
           hold_ready = 1'b1;
@@ -428,6 +469,7 @@ module gal_crc_tb;
     resets = 0;
     void'($urandom(seed));
     cycle = 0;
+    edges = 0;
     errors = 0;
     verdicts_checked = 0;
     waiting_max = 0;
@@ -444,6 +486,8 @@ module gal_crc_tb;
     sort_eng_surv = '0;
     node_crc_bits_valid = 1'b0;
     node_crc_bits = '0;
+    node_crc_rel_valid = 1'b0;
+    node_crc_rel = '0;
     srch_eng_abort = 1'b0;
     cons_eng_ctx = '0;
     cons_crc_pi = '0;

@@ -1,5 +1,5 @@
 ENGINE_BUILD := $(BUILD)/engine
-ENGINE_TESTS := directed random noisy clean zero abort reset bench
+ENGINE_TESTS := directed random noisy clean zero abort reset bench abandon
 ENGINE_FULL_TESTS := directed random noisy clean zero abort bench
 ENGINE_SEEDS := 1 2
 ENGINE_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \

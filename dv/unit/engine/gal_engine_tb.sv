@@ -25,6 +25,8 @@ module gal_engine_tb
 
   localparam int unsigned WatchdogCycles = 20000;
   localparam int unsigned ClassMaskBuild = 32'(NodeClassEnable);
+  // default abandonment threshold of the decoder chapter
+  localparam int AbandonDefault = 'h5600;
   localparam int unsigned BenchCycleTarget = 1300;
   localparam int unsigned SubblockPattern[32] = '{
       0,
@@ -90,6 +92,8 @@ module gal_engine_tb
   gal_survivors_t sort_eng_surv;
   logic node_crc_bits_valid;
   gal_node_bits_t node_crc_bits;
+  logic node_crc_rel_valid;
+  gal_node_rel_t node_crc_rel;
   logic tree_crc_start_valid;
   gal_engine_start_t tree_crc_start;
   logic tree_crc_end_valid;
@@ -172,6 +176,8 @@ module gal_engine_tb
       .sort_eng_surv       (sort_eng_surv),
       .node_crc_bits_valid (node_crc_bits_valid),
       .node_crc_bits       (node_crc_bits),
+      .node_crc_rel_valid  (node_crc_rel_valid),
+      .node_crc_rel        (node_crc_rel),
       .node_tree_x_valid   (node_tree_x_valid),
       .node_tree_x         (node_tree_x),
       .node_tree_bits_valid(node_tree_bits_valid),
@@ -199,6 +205,8 @@ module gal_engine_tb
       .sort_eng_surv         (sort_eng_surv),
       .node_crc_bits_valid   (node_crc_bits_valid),
       .node_crc_bits         (node_crc_bits),
+      .node_crc_rel_valid    (node_crc_rel_valid),
+      .node_crc_rel          (node_crc_rel),
       .cons_eng_ctx          (cons_eng_ctx),
       .cons_crc_pi           (cons_crc_pi),
       .srch_eng_abort        (srch_eng_abort),
@@ -486,6 +494,7 @@ module gal_engine_tb
     bit [159:0] sent_payload;
     int sent_rnti_index;
     int abort_delay;
+    int threshold;
   } job_t;
 
   typedef struct {
@@ -501,6 +510,7 @@ module gal_engine_tb
   } result_t;
 
   result_t result_q[$];
+  int abandoned_count = 0;
   bit [1:0] buffer_busy = '0;
   int last_cycles;
   int last_steps;
@@ -565,6 +575,7 @@ module gal_engine_tb
     for (int r = 0; r < RntiMax; r++) ctx.rnti[r] = RntiW'(job.rnti[r]);
     ctx.rnti_count = RntiCountW'(job.rnti_count);
     ctx.list_log2 = ListLogW'($clog2(job.list_size));
+    ctx.threshold = AbandonW'(job.threshold);
     ctx.node_count = SchedCountW'(count);
     cons_eng_ctx[buffer] = ctx;
     for (int i = 0; i < DciKMax; i++) cons_crc_pi[buffer][i] = DciKW'(interleave[i]);
@@ -577,7 +588,7 @@ module gal_engine_tb
     int buffer;
     int nodes_unused;
     int decided_unused;
-    int early_end_unused;
+    int early_end;
     buffer = cases_run % 2;
     cases_run++;
 
@@ -592,7 +603,7 @@ module gal_engine_tb
         job.rnti[2],
         job.rnti[3],
         ClassMaskBuild,
-        0,
+        job.threshold,
         model_llr,
         want.rnti_index,
         want.abs_metric,
@@ -600,8 +611,9 @@ module gal_engine_tb
         want.list_steps,
         nodes_unused,
         decided_unused,
-        early_end_unused
+        early_end
     );
+    if (early_end == 2) abandoned_count++;
     if (want.status < 0) begin
       load_trace(1'b0, 0);
       fail($sformatf("model rejects a %0d e %0d", job.a, job.e));
@@ -760,7 +772,8 @@ module gal_engine_tb
     LLR_RANDOM,
     LLR_NOISY,
     LLR_CLEAN,
-    LLR_ZERO
+    LLR_ZERO,
+    LLR_NOISE
   } llr_kind_e;
 
   function automatic job_t make_job(input int a, input int e, input int list_size,
@@ -777,6 +790,7 @@ module gal_engine_tb
     job.e = e;
     job.list_size = list_size;
     job.abort_delay = -1;
+    job.threshold = 0;
     job.clean = kind == LLR_CLEAN;
     job.rnti_count = 1 + int'($urandom_range(RntiMax - 1));
     for (int r = 0; r < RntiMax; r++) begin
@@ -805,6 +819,8 @@ module gal_engine_tb
         LLR_RANDOM: job.llr[i] = byte'($urandom_range(63));
         LLR_NOISY: job.llr[i] = channel_byte(sign * 8 + gauss(900));
         LLR_CLEAN: job.llr[i] = channel_byte(sign * (4 + int'($urandom_range(27))));
+        // no codeword at all, 6 LSBs per noise sigma as in the error-rate runs
+        LLR_NOISE: job.llr[i] = channel_byte(gauss(600));
         default: job.llr[i] = 8'd0;
       endcase
     end
@@ -895,6 +911,36 @@ module gal_engine_tb
           @(posedge clk);
           start_job(make_job(30, 128, 1 << $urandom_range(3), LLR_CLEAN));
           drain();
+        end
+      end
+      "abandon": begin
+        // benchmark codes at aggregation levels 4, 8 and 16, noise and noisy codewords, with the
+        // default threshold and with random ones; RTL and model must end on the same list step
+        for (int c = 0; c < 30; c++) begin
+          int e;
+          e = (c % 3 == 0) ? 432 : (c % 3 == 1) ? 864 : 1728;
+          job = make_job(40, e, (c % 5 == 4) ? 1 << $urandom_range(2) : 8,
+                         (c % 4 == 3) ? LLR_NOISY : LLR_NOISE);
+          job.threshold = (c % 3 == 2) ? int'($urandom_range(1, 16'hffff)) : AbandonDefault;
+          start_job(job);
+        end
+        for (int c = 0; c < 20; c++) begin
+          int n_log2;
+          int e;
+          int a;
+          n_log2 = DecLogNMin + int'($urandom_range(DecLogNMax - DecLogNMin));
+          e = (1 << n_log2) / 2 + int'($urandom_range(1 << n_log2));
+          a = pick_a(n_log2, e);
+          if (a < 0) continue;
+          job = make_job(a, e, 1 << $urandom_range(3), (c % 2 == 0) ? LLR_NOISE : LLR_NOISY);
+          job.threshold = int'($urandom_range(1, 16'hffff));
+          start_job(job);
+        end
+        drain();
+        $display("ENGINE abandon: %0d of %0d decodes abandoned in the model", abandoned_count,
+                 cases_run);
+        if (abandoned_count < 5 || cases_run - abandoned_count < 5) begin
+          fail("abandonment test needs both abandoned and finished decodes");
         end
       end
       "bench": begin

@@ -576,7 +576,7 @@ module gal_host_tb;
     e = d.e_len;
     ok = (d.reserved_3 == 0) && (d.reserved_42 == 0) && (d.reserved_56 == 0) &&
         (d.src_addr[63:40] == 0) && (d.dst_addr[63:40] == 0) && (d.cand_addr[63:40] == 0) &&
-        (d.threshold == 0);
+        ((d.opcode == 8'd3) ? (d.threshold == 0) : (d.threshold[31:16] == 0));
     for (int i = 0; i < 4; i++) begin
       if (i >= int'(d.rnti_count) && d.rnti[i] != 0) ok = 0;
     end
@@ -734,6 +734,9 @@ module gal_host_tb;
     cases.push_back(d);
     d = decode_desc(14, 40, 200);
     d.threshold = 1;
+    cases.push_back(d);
+    d = decode_desc(14, 40, 200);
+    d.threshold = 32'h0001_5600;
     cases.push_back(d);
     d = decode_desc(15, 40, 200);
     d.reserved_56[63] = 1'b1;

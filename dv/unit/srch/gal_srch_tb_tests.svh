@@ -242,6 +242,7 @@ task automatic test_decode_basic();
   logic [AxiAddrW-1:0] src_b = take_addr(512), dst_b = take_addr(32);
   gal_job_t job_a = decode_job(0, 40, 432, 3, 2, src_a, dst_a);
   gal_job_t job_b = decode_job(1, 20, 100, 0, 1, src_b, dst_b);
+  job_a.desc.threshold = 32'h5600;
   plan(src_a, 432, 40, 1, 1, 1234, 200);
   plan(src_b, 100, 20, 0, 0, 0, 50);
   push_job(job_a);
@@ -270,7 +271,8 @@ task automatic test_decode_basic();
         c.k == DciKW'(job.desc.a_len + 24) && c.a == job.desc.a_len[7:0] &&
             c.e == job.desc.e_len[EW-1:0] && c.n_log2 == code.n_log2 && c.mode == code.mode &&
             c.rnti == job.desc.rnti && c.rnti_count == job.desc.rnti_count[2:0] &&
-            c.list_log2 == job.desc.list_log2[1:0],
+            c.list_log2 == job.desc.list_log2[1:0] &&
+            c.threshold == job.desc.threshold[AbandonW-1:0],
         "build context fields");
   end
   check(fills[gathers_first+1].fill.tag == fills[gathers_first].fill.tag + 1,
@@ -560,7 +562,8 @@ task automatic run_search(string name, gal_job_t job, cand_t list[$]);
       gather_seen_t g = gathers[gathers_first+h];
       check(
           g.addr == hyps[h].addr && g.cce_mode && g.llr_count == hyps[h].llr_count &&
-              builds[builds_first+h].build.ctx.a == DciAW'(hyps[h].a),
+              builds[builds_first+h].build.ctx.a == DciAW'(hyps[h].a) &&
+              builds[builds_first+h].build.ctx.threshold == job.desc.threshold[AbandonW-1:0],
           $sformatf(
           "%s: hypothesis %0d gathers %h/%0d size %0d, expected %h/%0d size %0d",
           name,
@@ -600,6 +603,7 @@ task automatic test_search_basic();
   };
   write_list(cand, list);
   job = search_job(1, 40, 100, 64, list.size(), 2, src, dst, cand);
+  job.desc.threshold = 32'hFFFF;
   // candidate 0 hits at size 40, candidate 3 repeats that hit at a nested level
   plan(src + 0, 864, 40, 1, 1, 500, 80);
   plan(src + 0, 864, 100, 0, 0, 0, 80);
