@@ -40,6 +40,10 @@ Build parameters
      - 12-bit unsigned, saturating at 4,095
    * - Metric accumulator
      - 20-bit unsigned
+   * - Reliability sum
+     - 16-bit unsigned
+   * - Abandonment threshold
+     - 16-bit unsigned, 16 fraction bits
    * - Largest special node
      - 32 bits
 
@@ -417,73 +421,177 @@ A hit therefore always has all 24 CRC bits matching for the reported RNTI.
 Metric abandonment
 ------------------
 
-The descriptor carries a 32-bit abandonment threshold. Zero disables the
-rule. This build does not implement the rule, so a descriptor with a
-non-zero threshold is malformed and is rejected with a bad-descriptor status.
+Most hypotheses of a blind search carry no DCI, and the input interleaver
+places their CRC bits late in the decode. The abandonment rule ends such a
+decode once the best path's metric is too large for the reliability of what
+that path has decided. The job sets the threshold theta, and zero disables
+the rule.
 
-Planned
-~~~~~~~
+Reliability sum
+~~~~~~~~~~~~~~~
 
-Noise-only decodes end on the CRC flags only late, because the input
-interleaver places every CRC bit late in the decode. A metric abandonment rule is
-therefore planned. Its form and its default threshold are still to be chosen
-from model runs, recording the missed-detection rate and the mean decode time
-on noise at every aggregation level.
+Every path slot holds a 16-bit reliability sum REL, 0 at the start of a
+decode, which is copied with the rest of the slot state. On entering a node
+of size 2\ :sup:`t`, each valid path forms the magnitude sum
+S = sum of \|y\ :sub:`k`\| over its node LLRs and the node reliability
 
-The reference model implements one candidate form, off by default. Let
-Lambda be the sum of \|y\ :sub:`m`\| over the N root LLRs, D the number of
-tree positions decided so far and B the lowest absolute metric of the valid
-unflagged paths. After the CRC update of a node, the decode ends with no hit
-when
+  rel = floor(F * S / 2\ :sup:`t`)
 
-  B * N * 2\ :sup:`16` > theta * Lambda * D
-
-with theta the job threshold read as a fraction with 16 fraction bits. Scaling
-by Lambda is meant to let one threshold serve every aggregation level,
-because repetition raises the metrics of noise and of a transmitted DCI
-alike.
-
-A first run of this form on the benchmark payload (A = 40, L = 8, class mask
-0x003, quantization as in `Error rate`_) did not meet both targets with any
-threshold tried, so the form is not settled. The runs use
-``gal_model_bler`` with ``--abandon`` and ``--noise``. Block error rates
-are measured over 20,000 frames at aggregation level 4 and 10,000 frames at
-level 16, at each level's 1% point. Noise decode times are over 1,000 frames.
+where F is the number of frozen u indices of the node. Each survivor of the
+node's first list step takes REL + rel of its parent slot. The node
+reliability is the magnitude mass of the node weighted by its frozen share,
+so the positions that a noise-only path cannot choose freely count fully and
+information positions not at all.
 
 .. list-table::
    :header-rows: 1
 
-   * - theta
-     - BLER, level 4 (-7.25 dB)
-     - BLER, level 16 (-13.25 dB)
-     - Noise time, level 4
-     - Noise time, level 16
-   * - 0 (off)
-     - 0.92%
-     - 0.90%
-     - 87.7%
-     - 88.0%
-   * - 9,830 (0.15)
-     - 99.4%
-     - 100%
-     - 4.2%
-     - 1.9%
-   * - 13,107 (0.20)
-     - 45.9%
-     - 90.8%
-     - 16.3%
-     - 3.6%
-   * - 16,384 (0.25)
-     - 1.10%
-     - 7.97%
-     - 53.6%
-     - 19.3%
+   * - Class
+     - F
+     - rel
+   * - RATE0, any size, and a frozen leaf
+     - 2\ :sup:`t`
+     - S
+   * - RATE1 and an information leaf
+     - 0
+     - 0
+   * - REP
+     - 2\ :sup:`t` - 1
+     - floor((2\ :sup:`t` - 1) * S / 2\ :sup:`t`)
+   * - TYPE1
+     - 2\ :sup:`t` - 2
+     - floor((2\ :sup:`t` - 2) * S / 2\ :sup:`t`)
+   * - TYPE2
+     - 2\ :sup:`t` - 3
+     - floor((2\ :sup:`t` - 3) * S / 2\ :sup:`t`)
+   * - TYPE5
+     - 2\ :sup:`t` - 4
+     - floor((2\ :sup:`t` - 4) * S / 2\ :sup:`t`)
+   * - SPC
+     - 1
+     - floor(S / 2\ :sup:`t`)
+   * - TYPE3
+     - 2
+     - floor(2S / 2\ :sup:`t`)
+   * - TYPE4
+     - 3
+     - floor(3S / 2\ :sup:`t`)
 
-Noise time is the mean cycle count of a noise-only decode as a share of the
-full decode. No run produced a false alarm. A threshold that grows linearly
-with D separates noise from a DCI far worse at level 16 than at level 4.
-A growth taken from the reliability of the decided positions instead of
-their count has not been tried.
+S of a node is at most 127 * 2\ :sup:`t`, and the node sizes of a decode add
+up to N, so REL never exceeds 127 * 512 = 65,024. It needs no saturation.
+
+Test
+~~~~
+
+After the CRC update of every node, the last one included, the decode ends
+with no hit when theta is not zero and
+
+  B * D * 2\ :sup:`16` > theta * REL\ :sub:`b` * N
+
+Here b is the valid unflagged slot with the lowest PM, ties to the lower
+slot, B = PM\ :sub:`b` + ACC is its absolute metric and REL\ :sub:`b` its
+reliability sum. D is the number of tree positions decided so far,
+(phi + 1) * 2\ :sup:`t` for the node (t, phi) just finished, and theta is bits
+15:0 of the descriptor's threshold field, an unsigned fraction with 16
+fraction bits. Flagged paths never take part. When every valid path is
+flagged, the decode has already ended on its flags and the test is not
+made.
+
+Both sides are exact integers. B has 21 bits, D 10 bits, theta 16 bits and
+REL 16 bits, so each side is below 2\ :sup:`47` and nothing saturates. With
+N = 2\ :sup:`n`, the test can be computed as
+B * (D * 2\ :sup:`16-n`) > theta * REL\ :sub:`b`, because n is at most 9.
+
+A decode ended by the rule stops after the node at which the test holds. No
+later node is started, the node counts include that node, and the verdict is
+no hit. At the last node the test can turn a path that passes the CRC into
+no hit. Such a frame counts as a missed detection in the figures below.
+
+Ignoring the factor D/N, the test compares B / REL with theta. On noise a
+path's metric grows by roughly half the reliability of its decisions, less
+what the list gains by choosing among paths, and on a codeword by much less.
+The positions decided first are the least reliable channels, where a
+codeword looks much like noise, so the factor N/D raises the bar early in the
+decode and relaxes it to theta at the end. Both B and REL scale with the LLR
+magnitudes, so one threshold serves every aggregation level and LLR scale.
+
+The default threshold for software is 0x5600 (0.336). The RTL has no
+default and uses the descriptor's value.
+
+Figures
+~~~~~~~
+
+The figures are for the benchmark payload (A = 40, K = 64, N = 512, L = 8,
+class mask 0x1FF) at aggregation levels 4, 8 and 16, with the default
+threshold and the quantization of `Error rate`_. The noise time is the mean
+cycle count of a noise-only decode as a share of the full decode of the same
+code (341 cycles). A missed detection is a frame that the rule ends and that
+the same decoder without the rule decodes correctly. It is counted at the
+last SNR point whose bit-true block error rate is above 1%. An abandoned
+frame counts as a block error in the error rates, which are compared with
+the floating-point decoder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level (E)
+     - Noise time
+     - False alarms
+     - Bit-true 1% BLER
+     - Float 1% BLER
+     - Gap
+     - Missed detections
+   * - 4 (432)
+     - 40.1%
+     - 0 of 20,000
+     - -7.120 dB
+     - -7.278 dB
+     - 0.158 dB
+     - 0.46% at -7.25 dB
+   * - 8 (864)
+     - 35.7%
+     - 0 of 20,000
+     - -10.140 dB
+     - -10.343 dB
+     - 0.203 dB
+     - 0.57% at -10.25 dB
+   * - 16 (1,728)
+     - 35.6%
+     - 0 of 20,000
+     - -13.184 dB
+     - -13.397 dB
+     - 0.213 dB
+     - 0.42% at -13.25 dB
+   * - Target
+     - at most 45%
+     -
+     -
+     -
+     - within 0.25 dB
+     -
+
+The noise times and false alarms are from ``make model-noise
+MODEL_NOISE_FRAMES=20000`` (20,000 noise-only frames per level). The same
+run with ``MODEL_ABANDON=0`` ends every noise decode on its flags, after
+80.6% of the full decode at level 4 and 80.8% at levels 8 and 16, and gives
+no false alarm either. The error rates are from ``make model-bler`` (20,000
+frames per point), whose ``model-bler-512``, ``model-bler-512-al8`` and
+``model-bler-512-al16`` targets cover the three levels. The plain ``make
+model-noise`` runs 2,000 frames per level and fails when a level misses the
+45% target.
+
+A clean frame decoded under an RNTI close in value to the sent one can pass
+the CRC with absolute metric 127 (a listed known issue). The rule does not
+reject these hits. Such a path has metric 0 until its CRC bits and 127 at
+the end, far below theta * REL of a clean frame at any node.
+
+A first form of the rule, tried with class mask 0x003, compared B with a
+threshold proportional to the number of decided positions and the sum of the
+root LLR magnitudes. It met no threshold for both targets. The likely reason
+is that the first positions, the least reliable channels, charge a codeword
+and noise alike, so a threshold growing with their count was either too
+tight early or too loose late. The reliability sum replaces the position
+count.
 
 Additional node classes
 -----------------------
@@ -733,8 +841,8 @@ The count is fixed by the schedule and L, and an early end only shortens it.
 Error rate
 ----------
 
-The bit-true decoder (class mask 0x003, L = 8) is compared with a
-floating-point CRC-aided list decoder (L = 8, bit by bit, exact f function
+The bit-true decoder (class mask 0x1FF, L = 8, default abandonment
+threshold) is compared with a floating-point CRC-aided list decoder (L = 8, bit by bit, exact f function
 and exact path metric, whole CRC checked at the end) on the same frames. The
 frames carry random payloads and a random RNTI over BPSK with AWGN. The SNR
 is Es/N0 of the coded bits. The float decoder takes the LLR 2r/sigma\ :sup:`2`
@@ -754,22 +862,30 @@ bracketing SNR points.
      - Gap
      - Target
    * - N = 512, K = 64 (A = 40, E = 432)
-     - -7.235 dB
+     - -7.120 dB
      - -7.278 dB
-     - 0.043 dB
+     - 0.158 dB
+     - within 0.25 dB
+   * - N = 512, K = 64 (A = 40, E = 864)
+     - -10.140 dB
+     - -10.343 dB
+     - 0.203 dB
+     - within 0.25 dB
+   * - N = 512, K = 64 (A = 40, E = 1,728)
+     - -13.184 dB
+     - -13.397 dB
+     - 0.213 dB
      - within 0.25 dB
    * - N = 128, K = 40 (A = 16, E = 128)
-     - -3.681 dB
+     - -3.684 dB
      - -3.710 dB
-     - 0.029 dB
+     - 0.026 dB
      - within 0.25 dB
 
-On noise-only input the CRC flags end a decode of the benchmark code after
-87.7% of its full cycle count on average (``make model-noise``, 2,000
-frames, no false alarm). Aggregation levels 8 and 16 (``gal_model_bler
---noise`` with E = 864 and 1,728) give 88.3% and 88.0% over 1,000 frames
-each. The target of 45% therefore
-needs the abandonment rule.
+``make model-bler-512 MODEL_ABANDON=0`` runs the first code without the
+abandonment rule. It gave -7.229 dB against the same float point, a gap of
+0.049 dB, so the rule costs 0.11 dB at aggregation level 4. The noise-only
+decode times are given in `Metric abandonment`_.
 
 Reference model
 ---------------
@@ -794,8 +910,12 @@ the bit-true decoder, and ``gal_model_dpi.svh`` holds its DPI imports.
        job
 
 ``gal_model_decode`` takes the channel LLR e\ :sub:`i` in the low 6 bits of
-byte i. Payload bit i is a\ :sub:`i`. On no hit the RNTI index and the
-absolute metric are -1 and the payload is 0. ``list_steps`` and ``nodes``
+byte i, and the job's threshold field as the descriptor carries it, so a
+value with any of bits 31:16 set is an invalid job. ``decided`` returns D
+when the decode ends, and ``early_end`` is 0 for a decode that ran to its
+end, 1 when every path was flagged and 2 when the abandonment rule ended it.
+Payload bit i is a\ :sub:`i`. On no hit the RNTI index and the absolute
+metric are -1 and the payload is 0. ``list_steps`` and ``nodes``
 count the list steps and nodes executed, up to an early end. The
 ``class_mask`` argument is the class-enable mask of `Node classes`_, so the
 RTL of this build is matched with 0x003.

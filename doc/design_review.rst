@@ -27,9 +27,12 @@ that covers the finding, or says plainly that none exists yet.
        is flagged. A metric abandonment rule with a per-job threshold ends
        noise decodes early.
      - Sticky flags and the early end: ``make test-crc`` (crc_flips,
-       crc_rnti) and ``make test-engine``. The abandonment rule is not built,
-       and ``make model-noise`` measures 87.7% against the 45% target (a
-       listed known issue).
+       crc_rnti) and ``make test-engine``. The abandonment rule:
+       ``make test-crc`` (crc_abandon, crc_abandon_random) and ``make
+       test-engine`` (engine_abandon, RTL and model ending on the same list
+       step). ``make model-noise`` measures the noise-only decode time at
+       aggregation levels 4, 8 and 16 against the 45% target. The top-level
+       measurement is not written yet.
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform
@@ -117,10 +120,14 @@ that covers the finding, or says plainly that none exists yet.
        scale with the combined LLR magnitudes, so a threshold that stops AL4
        noise early also abandons weak AL16 DCIs.
      - high
-     - The threshold is to be scaled by the hypothesis's sum of root LLR
-       magnitudes, and missed detections are to be checked per aggregation
-       level. The rule is in the specification as planned work.
-     - Not built yet. No threshold studied in the model met both targets.
+     - The best unflagged path's absolute metric is compared with the
+       threshold times the reliability of that path's own decisions (its
+       node LLR magnitudes weighted by each node's frozen share), scaled by
+       the share of decided positions. Metric and reliability both grow with
+       the LLR magnitudes, so one threshold serves every level.
+     - ``make model-bler`` at levels 4, 8 and 16 with the default threshold,
+       counting missed detections, and ``make model-noise`` at the same
+       levels.
    * - SR2
      - ENCODE with A=200 and E_UCI=100 (or A=19 and E_UCI=26) passes a check
        that limits only A and the largest E, so construction is asked for

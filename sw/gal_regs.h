@@ -132,6 +132,10 @@ struct gal_cpl {
 #define GAL_CPL_RING_MASK  0x03u
 #define GAL_CPL_PHASE      0x80u
 
+/* abandonment threshold, 16 fraction bits in bits 15:0 of gal_desc.threshold, 0 disables */
+#define GAL_ABANDON_MASK    0x0000FFFFu
+#define GAL_ABANDON_DEFAULT 0x00005600u
+
 #define GAL_DESC_BYTES 64u
 #define GAL_CAND_BYTES 4u
 #define GAL_HIT_BYTES  32u
