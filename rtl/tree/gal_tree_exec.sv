@@ -59,6 +59,7 @@ module gal_tree_exec
   logic start_buffer_q;
   logic [ListLogW-1:0] start_list_log2_q;
   logic [LogNW-1:0] n_log2_q;
+  logic abandon_on_q;
   logic [SchedCountW-1:0] node_count_q;
   logic aborted_q;
 
@@ -198,9 +199,10 @@ module gal_tree_exec
       bits_pending_q <= 1'b0;
       bits_age_q <= AgeW'(TreeStopWait);
     end else begin
+      // rate-0 bits carry no crc bit, but with abandonment on every node ends with a stop test
       if (srch_tree_start_valid && tree_srch_start_ready) begin
         bits_pending_q <= 1'b0;
-      end else if (node_end && cur_rec_q.node_class != NODE_RATE0) begin
+      end else if (node_end && (cur_rec_q.node_class != NODE_RATE0 || abandon_on_q)) begin
         bits_pending_q <= 1'b1;
       end else if (node_tree_bits_valid) begin
         bits_pending_q <= 1'b0;
@@ -239,6 +241,7 @@ module gal_tree_exec
       start_buffer_q <= 1'b0;
       start_list_log2_q <= '0;
       n_log2_q <= '0;
+      abandon_on_q <= 1'b0;
       node_count_q <= '0;
       aborted_q <= 1'b0;
       cur_rec_q <= '0;
@@ -306,6 +309,7 @@ module gal_tree_exec
             start_buffer_q <= srch_tree_start.buffer;
             start_list_log2_q <= srch_tree_start.list_log2;
             n_log2_q <= cons_eng_ctx[srch_tree_start.buffer].n_log2;
+            abandon_on_q <= cons_eng_ctx[srch_tree_start.buffer].threshold != '0;
             node_count_q <= cons_eng_ctx[srch_tree_start.buffer].node_count;
             aborted_q <= srch_eng_abort;
             cur_index_q <= '0;
