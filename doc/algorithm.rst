@@ -516,7 +516,10 @@ decode and relaxes it to theta at the end. Both B and REL scale with the LLR
 magnitudes, so one threshold serves every aggregation level and LLR scale.
 
 The default threshold for software is 0x5600 (0.336). The RTL has no
-default and uses the descriptor's value.
+default and uses the descriptor's value. With a non-zero threshold the engine
+waits for the stop level after every node, RATE0 nodes included, before the
+next node's first step. The cycle counts of `Decode cycle count`_ do not
+include that wait.
 
 Figures
 ~~~~~~~
