@@ -60,9 +60,19 @@ pnr:
 	  UNIT_F=$(abspath rtl/$(UNIT_DIR)/$(UNIT_DIR).f) \
 	  WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) NUM_CORES=$(NUM_CORES)
 
+# synthesis and pre-placement timing of the whole design or of one unit:
+# make synth [SYNTH_TOP=<module>]
+SYNTH_TOP ?= $(TOP)
+SYNTH_F = $(if $(filter $(TOP),$(SYNTH_TOP)),$(RTL_F),rtl/$(patsubst gal_%,%,$(SYNTH_TOP))/$(patsubst gal_%,%,$(SYNTH_TOP)).f)
+SYNTH_WORK = $(abspath $(BUILD)/synth/$(SYNTH_TOP))
+SYNTH_FLOW = $(MAKE) -C $(SYNTH_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(SYNTH_TOP) \
+  UNIT_F=$(abspath $(SYNTH_F)) SYNTH_HIERARCHICAL=1 \
+  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(NUM_CORES)
+
 synth:
-	@mkdir -p $(BUILD)/synth
-	$(MAKE) -C $(BUILD)/synth -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(TOP) \
-	  UNIT_F=$(abspath $(RTL_F)) SYNTH_HIERARCHICAL=1 \
-	  WORK_HOME=$(abspath $(BUILD)/synth) NUM_CORES=$(NUM_CORES) synth
+	@mkdir -p $(SYNTH_WORK)
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing \
+	  OPENROAD_HIERARCHICAL=1 > $(SYNTH_WORK)/timing.txt
+	@grep -A3 '^worst setup slack' $(SYNTH_WORK)/timing.txt

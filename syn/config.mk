@@ -21,6 +21,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# The reliability-sequence ROM (10,240 bits) and the CRC column tables (6,144 bits each) are
+# constant tables that map to logic. Every RAM above 4,096 bits goes to a macro through the
+# RAM wrapper, so the limit is raised to the largest table only.
+export SYNTH_MEMORY_MAX_BITS = 10240
+
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
