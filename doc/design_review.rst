@@ -95,8 +95,11 @@ that covers the finding, or says plainly that none exists yet.
      - high
      - The loop is budgeted at 6 cycles per list step.
      - ``make test-engine`` measures 4 cycles per list step and 1,029
-       cycles for the benchmark decode. No ``make synth`` timing of the loop
-       exists yet.
+       cycles for the benchmark decode. ``make synth SYNTH_TOP=gal_sort``
+       times gal_sort alone at +379 ps of setup slack at the slow corner, with
+       its inputs arriving 500 ps after the clock. The loop through gal_node
+       and gal_tree is not timed yet, because the whole-design synthesis has
+       not completed.
    * - DR10
      - A full decode is much shorter than planned, so the front end never hides
        behind it, and the search budget was miscounted.
@@ -111,7 +114,10 @@ that covers the finding, or says plainly that none exists yet.
      - medium
      - make synth times the full design, make pnr runs unit by unit, with
        reduced sizes past 40,000 cells and gal_sort at full size.
-     - Not run to completion yet.
+     - Not run to completion yet. The whole-design ``make synth`` was stopped
+       by the system at 7.9 GB of memory, before technology mapping. gal_host,
+       gal_srch, gal_sort and gal_rrec are timed alone with ``make synth
+       SYNTH_TOP=<module>``.
    * - SR1
      - One abandonment threshold serves AL4 and AL16 hypotheses, but metrics
        scale with the combined LLR magnitudes, so a threshold that stops AL4
