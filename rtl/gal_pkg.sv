@@ -498,13 +498,17 @@ package gal_pkg;
   } gal_srch_hyp_t;
 
   // dma
-  localparam int unsigned DmaSlots = AxiReadsMax;
-  localparam int unsigned DmaSlotIdxW = 3;
-  localparam int unsigned DmaSlotBeats = 16;
+  localparam int unsigned DmaWindowBeats = 16;
   localparam int unsigned DmaBeatIdxW = 4;
   localparam int unsigned DmaBurstW = 5;
-  localparam int unsigned DmaBufDepth = DmaSlots * DmaSlotBeats;
-  localparam int unsigned DmaBufAddrW = DmaSlotIdxW + DmaBeatIdxW;
+  localparam int unsigned DmaPages = 16;
+  localparam int unsigned DmaPageIdxW = 4;
+  localparam int unsigned DmaPageBeats = 8;
+  localparam int unsigned DmaPageBeatIdxW = 3;
+  localparam int unsigned DmaPageCountW = 5;
+  localparam int unsigned DmaTagCountW = 4;
+  localparam int unsigned DmaBufDepth = DmaPages * DmaPageBeats;
+  localparam int unsigned DmaBufAddrW = DmaPageIdxW + DmaPageBeatIdxW;
   localparam int unsigned DmaBeatAddrW = AxiAddrW - 4;
   localparam int unsigned DmaRdChannels = 4;
   localparam int unsigned DmaRdChanW = 2;

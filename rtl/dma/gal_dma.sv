@@ -110,6 +110,7 @@ module gal_dma
   logic              [DmaRdChannels-1:0]                     rd_burst_valid;
   gal_dma_burst_t    [DmaRdChannels-1:0]                     rd_burst;
   logic              [DmaRdChannels-1:0]                     rd_burst_take;
+  logic              [DmaRdChannels-1:0]                     rd_burst_part;
   logic              [DmaRdChannels-1:0]                     rd_out_valid;
   logic              [DmaRdChannels-1:0]                     rd_out_ready;
   gal_dma_buf_beat_t [DmaRdChannels-1:0]                     rd_out_beat;
@@ -156,7 +157,8 @@ module gal_dma
         .req          (rd_req[channel]),
         .burst_valid  (rd_burst_valid[channel]),
         .burst        (rd_burst[channel]),
-        .burst_take   (rd_burst_take[channel])
+        .burst_take   (rd_burst_take[channel]),
+        .burst_part   (rd_burst_part[channel])
     );
   end
 
@@ -169,7 +171,8 @@ module gal_dma
       .req          (srch_dma_gather_req),
       .burst_valid  (rd_burst_valid[DMA_RD_GATHER]),
       .burst        (rd_burst[DMA_RD_GATHER]),
-      .burst_take   (rd_burst_take[DMA_RD_GATHER])
+      .burst_take   (rd_burst_take[DMA_RD_GATHER]),
+      .burst_part   (rd_burst_part[DMA_RD_GATHER])
   );
 
   gal_dma_rd u_rd (
@@ -179,6 +182,7 @@ module gal_dma
       .burst_valid  (rd_burst_valid),
       .burst        (rd_burst),
       .burst_take   (rd_burst_take),
+      .burst_part   (rd_burst_part),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
@@ -199,7 +203,7 @@ module gal_dma
   assign m_axi_arcache = CacheModifiable;
   assign m_axi_arprot  = 3'b000;
 
-  // beats are counted per slot, so rlast carries no extra information
+  // beats are counted per burst, so rlast carries no extra information
   logic unused_rlast;
   assign unused_rlast = m_axi_rlast;
 

@@ -9,7 +9,8 @@ module gal_dma_gather_split
     input  gal_gather_req_t req,
     output logic            burst_valid,
     output gal_dma_burst_t  burst,
-    input  logic            burst_take
+    input  logic            burst_take,
+    input  logic            burst_part
 );
 
   localparam int unsigned BlockBeats = CceBytes / AxiBeatBytes;
@@ -47,10 +48,10 @@ module gal_dma_gather_split
 
   // contiguous bursts
   assign line_beats = (req.llr_count + EW'(GatherLanes - 1)) >> 4;
-  assign first_room = DmaBurstW'(DmaSlotBeats) - DmaBurstW'(req.addr[7:4]);
+  assign first_room = DmaBurstW'(DmaWindowBeats) - DmaBurstW'(req.addr[7:4]);
   assign line_first_last = line_beats <= EW'(first_room);
   assign line_first_beats = line_first_last ? DmaBurstW'(line_beats) : first_room;
-  assign line_next_last = next_remaining <= EW'(DmaSlotBeats);
+  assign line_next_last = next_remaining <= EW'(DmaWindowBeats);
 
   // cce bursts, one per block
   assign block_count = accept ? req.llr_count : next_remaining;
@@ -83,7 +84,7 @@ module gal_dma_gather_split
       active_q <= 1'b0;
     end else if (accept) begin
       active_q <= 1'b1;
-    end else if (burst_take && last_q) begin
+    end else if (burst_take && !burst_part && last_q) begin
       active_q <= 1'b0;
     end
   end
@@ -104,6 +105,10 @@ module gal_dma_gather_split
         tail_q <= line_first_last ? lanes_of(req.llr_count[3:0]) : GatherLaneIdxW'(GatherLanes);
         last_q <= line_first_last;
       end
+    end else if (burst_take && burst_part) begin
+      beat_addr_q <= beat_addr_q + DmaBeatAddrW'(DmaPageBeats);
+      remaining_q <= remaining_q - EW'(DmaPageBeats);
+      beats_q <= beats_q - DmaBurstW'(DmaPageBeats);
     end else if (burst_take) begin
       remaining_q <= next_remaining;
       if (cce_mode_q) begin
@@ -113,7 +118,7 @@ module gal_dma_gather_split
         last_q <= block_last;
       end else begin
         beat_addr_q <= {beat_addr_q[DmaBeatAddrW-1:DmaBeatIdxW] + 1'b1, DmaBeatIdxW'(0)};
-        beats_q <= line_next_last ? DmaBurstW'(next_remaining) : DmaBurstW'(DmaSlotBeats);
+        beats_q <= line_next_last ? DmaBurstW'(next_remaining) : DmaBurstW'(DmaWindowBeats);
         tail_q <= line_next_last ? final_lanes_q : GatherLaneIdxW'(GatherLanes);
         last_q <= line_next_last;
       end

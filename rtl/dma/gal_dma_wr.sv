@@ -103,7 +103,7 @@ module gal_dma_wr
         (track_count[client] + rsp_count[client] < TrackCountW'(DmaWrRspDepth));
     assign accept[client] = req_valid[client] && req_ready[client];
 
-    // bursts of a request are the slot-sized windows it touches
+    // bursts of a request are the 256-byte windows it touches, as writes are never cut short
     assign span = WindowSpanW'(req[client].addr[7:4]) + WindowSpanW'(req[client].beats) - 1'b1;
     assign request_bursts[client] = DmaWrBurstCountW'(span >> DmaBeatIdxW) + 1'b1;
 
@@ -116,7 +116,8 @@ module gal_dma_wr
         .req          (req[client]),
         .burst_valid  (burst_valid[client]),
         .burst        (burst[client]),
-        .burst_take   (burst_take[client])
+        .burst_take   (burst_take[client]),
+        .burst_part   (1'b0)
     );
 
     gal_fifo #(
