@@ -227,6 +227,9 @@ module gal_axi_chk
 
       // read address and data
       if (ar_fire) begin
+        if (ar_len_q[m_axi_arid].size() != 0) begin
+          $error("%m: read on ID %0d issued while one with that ID is outstanding", m_axi_arid);
+        end
         ar_len_q[m_axi_arid].push_back(int'(m_axi_arlen));
       end
       if (r_fire) begin
