@@ -829,6 +829,30 @@ always accepted, because a read is issued only when buffer space for all of
 its beats is reserved. Write data follows the order of the write addresses,
 and write responses of different IDs may return in any order.
 
+Read data is held in a buffer of 16 pages of 8 beats until its client takes
+it. A read of up to 8 beats reserves one page and a longer read reserves two.
+Both stay reserved until the client has taken the last beat of the read. The
+``arid`` of a read is the number of its first page, so IDs run from 0 to 15.
+
+The four read streams (descriptors for the host, candidate lists for the
+search, payloads for the encoder, and the LLR gather) share the pages under
+the following rules:
+
+* A read is issued for a stream only if it leaves at least one free page for
+  every other stream that holds none. A stream that stops taking beats
+  therefore keeps only the pages it already holds, and every other stream can
+  still complete its reads, one page at a time if need be.
+* A read longer than 8 beats takes two pages only if the pages left free
+  after it still cover the pages kept for idle streams plus one page for
+  every further read that the limit of eight allows. Otherwise only its first
+  8 beats are read and the rest follows as the next read. A single stream can
+  thus keep eight reads in flight at any memory latency.
+* Reads are split at 256-byte boundaries. The gather reads each CCE block as
+  one read of 7 beats.
+
+Streams that can issue a read in the same cycle are served in round-robin
+order, and so are streams with beats ready for their clients.
+
 Every beat and every write response is accepted, also for an aborted job. A
 job's completion is written only after every data write of that job has its
 write response. Descriptor reads are 64 bytes (4 beats). Completion writes
