@@ -829,10 +829,11 @@ always accepted, because a read is issued only when buffer space for all of
 its beats is reserved. Write data follows the order of the write addresses,
 and write responses of different IDs may return in any order.
 
-Read data is held in a buffer of 16 pages of 8 beats until its client takes
-it. A read of up to 8 beats reserves one page and a longer read reserves two.
-Both stay reserved until the client has taken the last beat of the read. The
-``arid`` of a read is the number of its first page, so IDs run from 0 to 15.
+Read data is held in a buffer of 16 pages of 8 beats. A read of up to 8
+beats reserves one page and a longer read reserves two. Its pages stay
+reserved until its last beat has left the buffer for the output queue of its
+stream, which holds three beats. The ``arid`` of a read is the number of its
+first page, so IDs run from 0 to 15.
 
 The four read streams (descriptors for the host, candidate lists for the
 search, payloads for the encoder, and the LLR gather) share the pages under
