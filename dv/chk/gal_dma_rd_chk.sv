@@ -6,31 +6,31 @@ module gal_dma_rd_chk
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
-    input logic [       DmaPages-1:0]                  busy,
-    input logic [       DmaPages-1:0][  DmaBurstW-1:0] written,
-    input logic [       DmaPages-1:0][      MetaW-1:0] meta,
-    input logic [  DmaPageCountW-1:0]                  free,
-    input logic [   DmaTagCountW-1:0]                  tags,
-    input logic [  DmaRdChannels-1:0][DmaPageCountW-1:0] held,
-    input logic [  DmaRdChannels-1:0][OrderCountW-1:0] order_count,
-    input logic [  DmaRdChannels-1:0]                  head_valid,
-    input logic [  DmaRdChannels-1:0][DmaPageIdxW-1:0] head_first,
-    input logic [  DmaRdChannels-1:0][  DmaBurstW-1:0] head_read,
-    input logic [  DmaRdChannels-1:0][  DmaBurstW-1:0] head_avail,
+    input logic [     DmaPages-1:0]                    busy,
+    input logic [     DmaPages-1:0][    DmaBurstW-1:0] written,
+    input logic [     DmaPages-1:0][        MetaW-1:0] meta,
+    input logic [DmaPageCountW-1:0]                    free,
+    input logic [ DmaTagCountW-1:0]                    tags,
+    input logic [DmaRdChannels-1:0][DmaPageCountW-1:0] held,
+    input logic [DmaRdChannels-1:0][  OrderCountW-1:0] order_count,
+    input logic [DmaRdChannels-1:0]                    head_valid,
+    input logic [DmaRdChannels-1:0][  DmaPageIdxW-1:0] head_first,
+    input logic [DmaRdChannels-1:0][    DmaBurstW-1:0] head_read,
+    input logic [DmaRdChannels-1:0][    DmaBurstW-1:0] head_avail,
     input logic                                        issue,
     input logic                                        issue_two,
     input logic                                        issue_part,
-    input logic [      DmaBurstW-1:0]                  issue_request_beats,
-    input logic [      DmaBurstW-1:0]                  issue_beats,
-    input logic [    DmaPageIdxW-1:0]                  page_low,
-    input logic [    DmaPageIdxW-1:0]                  page_high,
+    input logic [    DmaBurstW-1:0]                    issue_request_beats,
+    input logic [    DmaBurstW-1:0]                    issue_beats,
+    input logic [  DmaPageIdxW-1:0]                    page_low,
+    input logic [  DmaPageIdxW-1:0]                    page_high,
     input logic                                        r_fire,
-    input logic [    DmaPageIdxW-1:0]                  r_first,
+    input logic [  DmaPageIdxW-1:0]                    r_first,
     input logic                                        r_done,
     input logic                                        deliver,
-    input logic [    DmaPageIdxW-1:0]                  deliver_page,
-    input logic [  DmaRdChannels-1:0]                  out_push,
-    input logic [  DmaRdChannels-1:0]                  out_push_ready,
+    input logic [  DmaPageIdxW-1:0]                    deliver_page,
+    input logic [DmaRdChannels-1:0]                    out_push,
+    input logic [DmaRdChannels-1:0]                    out_push_ready,
     input logic                                        m_axi_rvalid,
     input logic                                        m_axi_rready
 );
@@ -76,8 +76,7 @@ module gal_dma_rd_chk
   else $error("%m: %0d free pages for %0d channels holding none", free, idle_total);
 
   tags_accounted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(tags) + bursts_open_q == AxiReadsMax)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tags) + bursts_open_q == AxiReadsMax)
   else $error("%m: %0d free tags with %0d bursts open", tags, bursts_open_q);
 
   issue_with_tag :

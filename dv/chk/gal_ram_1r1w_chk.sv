@@ -17,8 +17,7 @@ module gal_ram_1r1w_chk #(
 
   // the register-file macros return undefined data for a read of the address being written
   no_read_of_written :
-  assert property (@(posedge clk) disable iff (!started)
-      !(wr_en && rd_en && wr_addr == rd_addr))
+  assert property (@(posedge clk) disable iff (!started) !(wr_en && rd_en && wr_addr == rd_addr))
   else $error("%m: read and write of address %0h in one cycle", rd_addr);
 
 endmodule

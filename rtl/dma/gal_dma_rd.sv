@@ -40,91 +40,91 @@ module gal_dma_rd
   } burst_meta_t;
 
   // pages, and bursts by their first page
-  logic              [         DmaPages-1:0]                       busy_q;
-  burst_meta_t       [         DmaPages-1:0]                       meta_q;
-  logic              [         DmaPages-1:0][       DmaBurstW-1:0] written_q;
-  logic              [         DmaPages-1:0][    DmaPageBeats-1:0] err_q;
-  logic              [    DmaPageCountW-1:0]                       free_q;
-  logic              [     DmaTagCountW-1:0]                       tags_q;
-  logic              [    DmaRdChannels-1:0][   DmaPageCountW-1:0] held_q;
+  logic              [      DmaPages-1:0]                    busy_q;
+  burst_meta_t       [      DmaPages-1:0]                    meta_q;
+  logic              [      DmaPages-1:0][    DmaBurstW-1:0] written_q;
+  logic              [      DmaPages-1:0][ DmaPageBeats-1:0] err_q;
+  logic              [ DmaPageCountW-1:0]                    free_q;
+  logic              [  DmaTagCountW-1:0]                    tags_q;
+  logic              [ DmaRdChannels-1:0][DmaPageCountW-1:0] held_q;
 
   // reservation
-  logic              [    DmaRdChannels-1:0]                       channel_idle;
-  logic              [         ReserveW-1:0]                       idle_count;
-  logic              [    DmaRdChannels-1:0][        ReserveW-1:0] reserve;
-  logic              [    DmaRdChannels-1:0]                       room_one;
-  logic              [    DmaRdChannels-1:0]                       room_two;
-  logic              [    DmaRdChannels-1:0]                       burst_long;
-  logic              [      DmaPageIdxW-1:0]                       page_low;
-  logic              [      DmaPageIdxW-1:0]                       page_high;
+  logic              [ DmaRdChannels-1:0]                    channel_idle;
+  logic              [      ReserveW-1:0]                    idle_count;
+  logic              [ DmaRdChannels-1:0][     ReserveW-1:0] reserve;
+  logic              [ DmaRdChannels-1:0]                    room_one;
+  logic              [ DmaRdChannels-1:0]                    room_two;
+  logic              [ DmaRdChannels-1:0]                    burst_long;
+  logic              [   DmaPageIdxW-1:0]                    page_low;
+  logic              [   DmaPageIdxW-1:0]                    page_high;
 
   // address issue
-  logic              [    DmaRdChannels-1:0]                       issue_request;
-  logic                                                            issue_valid;
-  logic              [       DmaRdChanW-1:0]                       issue_channel;
-  logic                                                            issue;
-  logic                                                            issue_two;
-  logic                                                            issue_part;
-  gal_dma_burst_t                                                  issue_burst;
-  logic              [        DmaBurstW-1:0]                       issue_beats;
-  logic                                                            ar_valid_q;
-  logic              [      DmaPageIdxW-1:0]                       ar_page_q;
-  logic              [     DmaBeatAddrW-1:0]                       ar_beat_addr_q;
-  logic              [          AxiLenW-1:0]                       ar_len_q;
+  logic              [ DmaRdChannels-1:0]                    issue_request;
+  logic                                                      issue_valid;
+  logic              [    DmaRdChanW-1:0]                    issue_channel;
+  logic                                                      issue;
+  logic                                                      issue_two;
+  logic                                                      issue_part;
+  gal_dma_burst_t                                            issue_burst;
+  logic              [     DmaBurstW-1:0]                    issue_beats;
+  logic                                                      ar_valid_q;
+  logic              [   DmaPageIdxW-1:0]                    ar_page_q;
+  logic              [  DmaBeatAddrW-1:0]                    ar_beat_addr_q;
+  logic              [       AxiLenW-1:0]                    ar_len_q;
 
   // order of bursts per channel
-  logic              [    DmaRdChannels-1:0]                       order_push;
-  logic              [    DmaRdChannels-1:0]                       order_push_ready;
-  logic              [    DmaRdChannels-1:0]                       order_pop;
-  logic              [    DmaRdChannels-1:0]                       order_valid;
-  logic              [    DmaRdChannels-1:0][     DmaPageIdxW-1:0] order_page;
-  logic              [    DmaRdChannels-1:0][     OrderCountW-1:0] unused_order_count;
+  logic              [ DmaRdChannels-1:0]                    order_push;
+  logic              [ DmaRdChannels-1:0]                    order_push_ready;
+  logic              [ DmaRdChannels-1:0]                    order_pop;
+  logic              [ DmaRdChannels-1:0]                    order_valid;
+  logic              [ DmaRdChannels-1:0][  DmaPageIdxW-1:0] order_page;
+  logic              [ DmaRdChannels-1:0][  OrderCountW-1:0] unused_order_count;
 
   // read data
-  logic                                                            r_valid_q;
-  logic              [          AxiIdW-1:0]                        r_id_q;
-  logic              [         AxiDataW-1:0]                       r_data_q;
-  logic                                                            r_err_q;
-  logic                                                            r_fire;
-  logic              [      DmaPageIdxW-1:0]                       r_first;
-  logic              [        DmaBurstW-1:0]                       r_count;
-  logic              [      DmaPageIdxW-1:0]                       r_page;
-  logic                                                            r_done;
-  logic              [      DmaBufAddrW-1:0]                       buf_wr_addr;
+  logic                                                      r_valid_q;
+  logic              [        AxiIdW-1:0]                    r_id_q;
+  logic              [      AxiDataW-1:0]                    r_data_q;
+  logic                                                      r_err_q;
+  logic                                                      r_fire;
+  logic              [   DmaPageIdxW-1:0]                    r_first;
+  logic              [     DmaBurstW-1:0]                    r_count;
+  logic              [   DmaPageIdxW-1:0]                    r_page;
+  logic                                                      r_done;
+  logic              [   DmaBufAddrW-1:0]                    buf_wr_addr;
 
   // delivery, from the head burst of every channel
-  logic              [    DmaRdChannels-1:0]                       head_valid_q;
-  logic              [    DmaRdChannels-1:0][     DmaPageIdxW-1:0] head_first_q;
-  burst_meta_t       [    DmaRdChannels-1:0]                       head_meta_q;
-  logic              [    DmaRdChannels-1:0][       DmaBurstW-1:0] read_q;
-  logic              [    DmaRdChannels-1:0][       DmaBurstW-1:0] avail_q;
-  logic              [    DmaRdChannels-1:0][     DmaPageIdxW-1:0] head_page;
-  logic              [    DmaRdChannels-1:0]                       head_load;
-  logic              [    DmaRdChannels-1:0]                       head_final;
-  logic              [    DmaRdChannels-1:0]                       head_err;
-  logic              [    DmaRdChannels-1:0]                       r_hit;
-  logic              [    DmaRdChannels-1:0]                       r_hit_load;
-  logic              [    DmaRdChannels-1:0]                       deliver_request;
-  logic              [    DmaRdChannels-1:0]                       deliver_here;
-  logic                                                            deliver_valid;
-  logic              [       DmaRdChanW-1:0]                       deliver_channel;
-  logic                                                            deliver;
-  logic              [      DmaPageIdxW-1:0]                       deliver_page;
-  logic                                                            deliver_done;
-  logic              [      DmaPageIdxW-1:0]                       deliver_first;
-  logic                                                            release_one;
-  logic                                                            release_two;
-  logic              [      DmaBufAddrW-1:0]                       buf_rd_addr;
-  logic              [         AxiDataW-1:0]                       buf_rd_data;
-  logic                                                            pipe_valid_q;
-  logic              [       DmaRdChanW-1:0]                       pipe_channel_q;
-  logic                                                            pipe_last_q;
-  logic                                                            pipe_err_q;
-  logic              [   GatherLaneIdxW-1:0]                       pipe_lanes_q;
-  logic              [    DmaRdChannels-1:0]                       out_push;
-  logic              [    DmaRdChannels-1:0]                       unused_out_push_ready;
-  logic              [    DmaRdChannels-1:0][       OutCountW-1:0] out_count;
-  gal_dma_buf_beat_t                                               pipe_beat;
+  logic              [ DmaRdChannels-1:0]                    head_valid_q;
+  logic              [ DmaRdChannels-1:0][  DmaPageIdxW-1:0] head_first_q;
+  burst_meta_t       [ DmaRdChannels-1:0]                    head_meta_q;
+  logic              [ DmaRdChannels-1:0][    DmaBurstW-1:0] read_q;
+  logic              [ DmaRdChannels-1:0][    DmaBurstW-1:0] avail_q;
+  logic              [ DmaRdChannels-1:0][  DmaPageIdxW-1:0] head_page;
+  logic              [ DmaRdChannels-1:0]                    head_load;
+  logic              [ DmaRdChannels-1:0]                    head_final;
+  logic              [ DmaRdChannels-1:0]                    head_err;
+  logic              [ DmaRdChannels-1:0]                    r_hit;
+  logic              [ DmaRdChannels-1:0]                    r_hit_load;
+  logic              [ DmaRdChannels-1:0]                    deliver_request;
+  logic              [ DmaRdChannels-1:0]                    deliver_here;
+  logic                                                      deliver_valid;
+  logic              [    DmaRdChanW-1:0]                    deliver_channel;
+  logic                                                      deliver;
+  logic              [   DmaPageIdxW-1:0]                    deliver_page;
+  logic                                                      deliver_done;
+  logic              [   DmaPageIdxW-1:0]                    deliver_first;
+  logic                                                      release_one;
+  logic                                                      release_two;
+  logic              [   DmaBufAddrW-1:0]                    buf_rd_addr;
+  logic              [      AxiDataW-1:0]                    buf_rd_data;
+  logic                                                      pipe_valid_q;
+  logic              [    DmaRdChanW-1:0]                    pipe_channel_q;
+  logic                                                      pipe_last_q;
+  logic                                                      pipe_err_q;
+  logic              [GatherLaneIdxW-1:0]                    pipe_lanes_q;
+  logic              [ DmaRdChannels-1:0]                    out_push;
+  logic              [ DmaRdChannels-1:0]                    unused_out_push_ready;
+  logic              [ DmaRdChannels-1:0][    OutCountW-1:0] out_count;
+  gal_dma_buf_beat_t                                         pipe_beat;
 
   // page reservation
   always_comb begin
