@@ -1,5 +1,6 @@
 DMA_BUILD := $(BUILD)/dma
-DMA_TESTS := directed outstanding page gather gather_rate gather_latency read_errors write_errors random reset stall fairness
+DMA_TESTS := directed outstanding in_flight page gather gather_rate gather_latency read_errors \
+  error_clients write_errors random reset stall stall_gather fairness
 DMA_SEEDS := 1 2 3
 DMA_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_dma_tb
@@ -12,7 +13,7 @@ $(DMA_BUILD)/obj/Vgal_dma_tb: rtl/gal_pkg.sv rtl/dma/dma.f $(wildcard rtl/dma/*.
 	@mkdir -p $(DMA_BUILD)
 	$(VERILATOR) $(DMA_VFLAGS) --Mdir $(DMA_BUILD)/obj \
 	  rtl/gal_pkg.sv -F rtl/common/common.f -F rtl/dma/dma.f \
-	  dv/chk/gal_axi_chk.sv dv/chk/gal_stream_chk.sv dv/chk/gal_dma_chk.sv dv/chk/gal_dma_rd_chk.sv dv/chk/gal_dma_wr_chk.sv \
+	  dv/chk/gal_axi_chk.sv dv/chk/gal_stream_chk.sv dv/chk/gal_dma_chk.sv dv/chk/gal_dma_rd_chk.sv dv/chk/gal_dma_wr_chk.sv dv/chk/gal_ram_1r1w_chk.sv \
 	  dv/unit/dma/gal_dma_tb_pkg.sv dv/unit/dma/gal_dma_tb_mem.sv \
 	  dv/unit/dma/gal_dma_tb.sv dv/unit/dma/gal_dma_tb_bind.sv > $(DMA_BUILD)/build.txt 2>&1 \
 	  || { tail -40 $(DMA_BUILD)/build.txt; exit 1; }
@@ -38,7 +39,8 @@ test-dma: $(DMA_BUILD)/obj/Vgal_dma_tb
 
 # the wrappers against the macro models, and the same test on the behavioral arrays
 DMA_RAM_FILES := rtl/common/gal_ram_sp.sv rtl/common/gal_ram_1r1w.sv \
-  dv/unit/dma/gal_ram_tb_sp.sv dv/unit/dma/gal_ram_tb_1r1w.sv dv/unit/dma/gal_ram_tb.sv
+  dv/chk/gal_ram_1r1w_chk.sv dv/unit/dma/gal_ram_tb_sp.sv dv/unit/dma/gal_ram_tb_1r1w.sv \
+  dv/unit/dma/gal_ram_tb.sv
 DMA_RAM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_ram_tb
 

@@ -221,6 +221,7 @@ module gal_dma_tb;
   longint unsigned llr_first_cycle;
   longint unsigned llr_last_cycle;
   longint unsigned llr_beats;
+  int unsigned llr_request_beat;
   longint unsigned host_wr_issue_cycle[$];
   longint unsigned host_wr_latency_max;
 
@@ -312,7 +313,8 @@ module gal_dma_tb;
           if (llr.count !== expect_beat.count || llr.last !== expect_beat.last ||
               llr.err !== expect_beat.err) begin
             fail($sformatf(
-                 "gather beat count %0d last %0b err %0b, expected %0d %0b %0b",
+                 "gather beat %0d of its request: count %0d last %0b err %0b, expected %0d %0b %0b",
+                 llr_request_beat,
                  llr.count,
                  llr.last,
                  llr.err,
@@ -329,6 +331,7 @@ module gal_dma_tb;
             end
           end
         end
+        llr_request_beat = llr.last ? 0 : llr_request_beat + 1;
       end
       llr_ready <= chance(llr_ready_pct);
     end
@@ -712,6 +715,104 @@ module gal_dma_tb;
     end
   endtask
 
+  // one large gather alone fills every read id, whatever the latency
+  task automatic test_in_flight();
+    int unsigned latency[3] = '{0, 40, 100};
+    u_mem.in_order = 1'b1;
+    foreach (latency[index]) begin
+      u_mem.latency_min = latency[index];
+      u_mem.latency_max = latency[index];
+      for (int pass = 0; pass < 2; pass++) begin
+        longint unsigned start;
+        llr_beats = 0;
+        u_mem.in_flight_max = 0;
+        start = cycle;
+        if (pass == 0) begin
+          gather(64'h4000, 1'b1, CceLlrs * 16);
+        end else begin
+          gather(64'h5000, 1'b0, EMax);
+        end
+        wait_drained("gather for reads in flight");
+        $display(
+            "gather %s at read latency %0d: %0d reads in flight, %0d output beats in %0d cycles",
+            mode_name[pass], latency[index], u_mem.in_flight_max, llr_beats,
+            llr_last_cycle - llr_first_cycle + 1);
+        if (u_mem.in_flight_max != AxiReadsMax) begin
+          fail($sformatf(
+               "gather %s at read latency %0d had %0d reads in flight, expected %0d",
+               mode_name[pass],
+               latency[index],
+               u_mem.in_flight_max,
+               AxiReadsMax
+               ));
+        end
+      end
+    end
+  endtask
+
+  // the gather stops taking beats while every other client finishes its reads
+  task automatic test_stall_gather();
+    memory_random(1'b1);
+    llr_ready_pct = 0;
+    gather(read_addr(), 1'b0, EMax);
+    gather(read_addr() & ~beat_addr_t'(7), 1'b1, CceLlrs * 16);
+    repeat (400) @(posedge clk);
+    for (int index = 0; index < 60; index++) begin
+      read(index % Clients, read_addr(), between(1, 64));
+    end
+    random_writes(20, 32);
+    begin
+      longint unsigned start;
+      bit pending;
+      start = cycle;
+      do begin
+        @(posedge clk);
+        pending = 1'b0;
+        for (int client = 0; client < Clients; client++) begin
+          pending = pending || rd_expect[client].size() != 0 || wr_expect[client].size() != 0;
+        end
+        if (cycle - start > WatchdogCycles) begin
+          fail("read clients blocked behind a stalled gather");
+          break;
+        end
+      end while (pending);
+    end
+    llr_ready_pct = 100;
+    wait_drained("stalled gather released");
+    check_image();
+  endtask
+
+  // an error response is reported to the client that owns the beat and to no other. every round
+  // gets its own regions, as a fault injected later must not land in a read already queued.
+  task automatic test_error_clients();
+    localparam beat_addr_t CleanBase = beat_addr_t'(1) << 21;
+    memory_random(1'b1);
+    clients_random();
+    for (int round = 0; round < 8; round++) begin
+      beat_addr_t region;
+      region = beat_addr_t'(round) << 16;
+      for (int client = 0; client < Clients; client++) begin
+        beat_addr_t  base;
+        int unsigned beats;
+        base  = region + (beat_addr_t'(client) << 12) + beat_addr_t'(between(0, 100));
+        beats = between(1, 40);
+        inject(base + between(0, beats - 1), chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
+        read(client, base, beats);
+        read(client, CleanBase + read_addr(), between(1, 40));
+      end
+      begin
+        beat_addr_t base;
+        base = region + (beat_addr_t'(Clients) << 12);
+        inject(base + 8 * between(0, 3) + between(0, 6), AXI_RESP_SLVERR);
+        gather(base, 1'b1, CceLlrs * 4);
+        base = region + (beat_addr_t'(Clients + 1) << 12) + beat_addr_t'(between(0, 100));
+        inject(base + between(0, 60), AXI_RESP_DECERR);
+        gather(base, 1'b0, 1024);
+      end
+    end
+    wait_drained("reads with an error per client");
+  endtask
+
   task automatic test_read_errors();
     memory_random(1'b1);
     random_faults(0, 1 << 20, 20000);
@@ -777,6 +878,8 @@ module gal_dma_tb;
       read(index % 2, read_addr(), between(1, 64));
     end
     random_gathers(8);
+    gather(read_addr() & ~beat_addr_t'(7), 1'b1, CceLlrs * 16);
+    gather(read_addr(), 1'b0, EMax);
     random_writes(20, 32);
     begin
       longint unsigned start;
@@ -840,6 +943,9 @@ module gal_dma_tb;
       "gather": test_gather();
       "gather_rate": test_gather_rate();
       "gather_latency": test_gather_latency();
+      "in_flight": test_in_flight();
+      "stall_gather": test_stall_gather();
+      "error_clients": test_error_clients();
       "read_errors": test_read_errors();
       "write_errors": test_write_errors();
       "random": test_random();
