@@ -6,6 +6,7 @@ module gal_enc_out
     localparam int unsigned Groups = EncRowsMax / Lanes,
     localparam int unsigned GroupW = $clog2(Groups),
     localparam int unsigned PosW = EncLogNMax,
+    localparam int unsigned LenW = EncRowW,
     localparam int unsigned FillW = $clog2(AxiDataW),
     localparam int unsigned BeatCountW = 8,
     localparam int unsigned FifoDepth = 4
@@ -54,8 +55,10 @@ module gal_enc_out
   } out_state_e;
 
   typedef struct packed {
-    logic [EncRowW-2:0] col;
-    logic [GroupW-1:0] group;
+    logic [EncRowW-1:0] col;
+    logic [EncRowW-2:0] row;
+    logic [LaneW:0] first;
+    logic [LaneW:0] count;
     logic buffer;
     logic seg_end;
     logic job_end;
@@ -118,40 +121,51 @@ module gal_enc_out
   logic release_open;
   logic release_event;
 
-  // row start table: entry i is the index of the first bit of row i of the triangle
-  logic [EncRowsMax-1:0][EW-1:0] row_start_q;
+  // row table: y position of the first cell of each row of the triangle
+  logic [Groups-1:0][Lanes-1:0][PosW-1:0] row_pos_q;
   logic [EncRowW-1:0] table_row_q;
   logic [EW-1:0] table_start_q;
   logic [EW-1:0] table_step_q;
-  logic [EW-1:0] punct_offset_q;
+  logic [EW-1:0] table_next;
+  logic [PosW-1:0] pos_offset;
+  logic [PosW-1:0] pos_mask;
+  logic [EncRowW-2:0] last_row_q;
+  logic [LenW-1:0] last_cells_q;
 
-  // group issue
-  logic [EncRowW-2:0] col_q;
-  logic [GroupW-1:0] group_q;
+  // column walk
+  logic [EncRowW-1:0] col_q;
+  logic [EncRowW-2:0] row_q;
+  logic [LenW-1:0] len_this_q;
+  logic [LenW-1:0] len_next_q;
   logic buffer_q;
   logic seg_last_q;
+  logic [1:0][EncRowW:0] probe_col;
+  logic [1:0][LenW-1:0] probe_len;
+  logic [LenW-1:0] rest;
+  logic [LenW-1:0] take_next;
+  logic [LaneW:0] take_first;
+  logic [LaneW:0] take_count;
+  logic rest_long;
+  logic next_done;
+  logic seg_end;
   logic advance;
   logic issue;
-  logic [GroupW:0] next_group;
-  logic [EncRowW-1:0] next_row;
-  logic next_group_ok;
-  logic col_last;
-  logic seg_end;
   logic pad_needed;
   logic abort_hit;
   logic kill;
   logic pipe_empty;
 
-  logic [Lanes-1:0][EncRowW-1:0] lane_row;
-  logic [Lanes-1:0][EW-1:0] lane_index;
-  logic [Lanes-1:0] lane_valid;
-  logic [LogNW-1:0] block_log2;
-  logic [EW-1:0] code_size;
-  logic [Lanes-1:0][PosW-1:0] lane_pos;
-  logic [Lanes-1:0][4:0] lane_block;
+  logic [Lanes-1:0][GroupW-1:0] lane_group;
+  logic [Lanes-1:0][PosW-1:0] near_pos;
+  logic [Lanes-1:0][PosW-1:0] far_pos;
+  logic [Lanes-1:0][PosW-1:0] near_rot;
+  logic [Lanes-1:0][PosW-1:0] far_rot;
+  logic [Lanes-1:0][PosW-1:0] near_step;
+  logic [Lanes-1:0][PosW-1:0] far_step;
   logic [Lanes-1:0][PosW-1:0] lane_addr;
-  logic [LaneW:0] lane_count;
+  logic [Lanes-1:0] lane_valid;
   logic [EncNMax-1:0] read_source;
+  logic [EncNMax-1:0] interleaved;
 
   logic s1_valid;
   group_cmd_t s1_cmd;
@@ -160,8 +174,11 @@ module gal_enc_out
   logic s2_seg_end;
   logic s2_job_end;
   logic s2_pad;
-  logic [Lanes-1:0][EW-1:0] s2_index;
-  logic [Lanes-1:0] s2_lane_valid;
+  logic [LaneW-1:0] s2_row;
+  logic [LaneW:0] s2_first;
+  logic [LaneW:0] s2_count;
+  logic [Lanes-1:0][PosW-1:0] s2_near;
+  logic [Lanes-1:0][PosW-1:0] s2_far;
   logic s3_valid;
   logic s3_buffer;
   logic s3_seg_end;
@@ -196,15 +213,43 @@ module gal_enc_out
   assign release_event = (state_q == OUT_KILL) && pipe_empty && !seg_open_q && evt_valid
       && evt_ready_q && !evt.fail;
 
-  // next group of the column, or the next column
+  // length of two columns ahead of the walk, or of columns 0 and 1 before it starts
   always_comb begin
-    next_group = (GroupW + 1)'(group_q) + (GroupW + 1)'(1);
-    next_row = EncRowW'(next_group) << LaneW;
-    next_group_ok = (next_group < (GroupW + 1)'(Groups))
-        && ((EncRowW + 1)'(next_row) + (EncRowW + 1)'(col_q) < (EncRowW + 1)'(job_q.rows))
-        && (row_start_q[next_row[EncRowW-2:0]] + EW'(col_q) < job_q.e_seg);
-    col_last = (EncRowW'(col_q) + EncRowW'(1) == job_q.rows);
-    seg_end = !next_group_ok && col_last;
+    probe_col[0] = (state_q == OUT_RUN) ? ((EncRowW + 1)'(col_q) + (EncRowW + 1)'(2)) : '0;
+    probe_col[1] = (state_q == OUT_RUN) ? ((EncRowW + 1)'(col_q) + (EncRowW + 1)'(3)) : 'd1;
+    for (int p = 0; p < 2; p++) begin
+      if (probe_col[p] >= (EncRowW + 1)'(job_q.rows)) begin
+        probe_len[p] = '0;
+      end else begin
+        probe_len[p] = LenW'((EncRowW + 1)'(job_q.rows) - probe_col[p]);
+        if (probe_len[p] > LenW'(last_row_q)) begin
+          probe_len[p] = LenW'(last_row_q);
+        end
+        if (LenW'(probe_col[p]) < last_cells_q) begin
+          probe_len[p] = probe_len[p] + LenW'(1);
+        end
+      end
+    end
+  end
+
+  // cells of this cycle: the rest of this column, then the head of the next one
+  always_comb begin
+    rest = len_this_q - LenW'(row_q);
+    rest_long = (rest > LenW'(Lanes));
+    take_next = LenW'(Lanes) - rest;
+    if (take_next > len_next_q) begin
+      take_next = len_next_q;
+    end
+    if (rest_long) begin
+      take_first = (LaneW + 1)'(Lanes);
+      take_count = (LaneW + 1)'(Lanes);
+      next_done  = 1'b0;
+    end else begin
+      take_first = (LaneW + 1)'(rest);
+      take_count = (LaneW + 1)'(rest + take_next);
+      next_done  = (take_next == len_next_q);
+    end
+    seg_end = next_done && (probe_len[0] == '0);
   end
 
   assign issue = advance && !kill && ((state_q == OUT_RUN) || (state_q == OUT_PAD));
@@ -226,14 +271,17 @@ module gal_enc_out
       done_q <= '0;
       beats_total_q <= '0;
       col_q <= '0;
-      group_q <= '0;
+      row_q <= '0;
+      len_this_q <= '0;
+      len_next_q <= '0;
       buffer_q <= 1'b0;
       seg_last_q <= 1'b0;
       seg_open_q <= 1'b0;
       table_row_q <= '0;
       table_start_q <= '0;
       table_step_q <= '0;
-      punct_offset_q <= '0;
+      last_row_q <= '0;
+      last_cells_q <= '0;
     end else begin
       job_ready_q <= (state_q == OUT_IDLE) && !done_valid_q;
       evt_ready_q <= 1'b0;
@@ -260,7 +308,8 @@ module gal_enc_out
             table_row_q <= '0;
             table_start_q <= '0;
             table_step_q <= EW'(job.rows);
-            punct_offset_q <= (EW'(1) << job.n_log2) - job.e_seg;
+            last_row_q <= '0;
+            last_cells_q <= '0;
             state_q <= job.skip ? OUT_KILL : OUT_TABLE;
           end
         end
@@ -269,6 +318,13 @@ module gal_enc_out
           table_row_q   <= table_row_q + EncRowW'(2);
           table_start_q <= table_start_q + (table_step_q << 1) - EW'(1);
           table_step_q  <= table_step_q - EW'(2);
+          if (table_next < job_q.e_seg) begin
+            last_row_q   <= table_row_q[EncRowW-2:0] + (EncRowW - 1)'(1);
+            last_cells_q <= LenW'(job_q.e_seg - table_next);
+          end else if (table_start_q < job_q.e_seg) begin
+            last_row_q   <= table_row_q[EncRowW-2:0];
+            last_cells_q <= LenW'(job_q.e_seg - table_start_q);
+          end
           if (kill) begin
             state_q <= OUT_KILL;
           end else if (table_row_q + EncRowW'(2) >= job_q.rows) begin
@@ -291,7 +347,9 @@ module gal_enc_out
               seg_last_q <= evt.last;
               seg_open_q <= 1'b1;
               col_q <= '0;
-              group_q <= '0;
+              row_q <= '0;
+              len_this_q <= probe_len[0];
+              len_next_q <= probe_len[1];
               state_q <= OUT_RUN;
               if (!wr_issued_q) begin
                 wr_issued_q <= 1'b1;
@@ -305,11 +363,18 @@ module gal_enc_out
           if (kill) begin
             state_q <= OUT_KILL;
           end else if (issue) begin
-            if (next_group_ok) begin
-              group_q <= group_q + GroupW'(1);
+            if (rest_long) begin
+              row_q <= row_q + (EncRowW - 1)'(Lanes);
+            end else if (!next_done) begin
+              col_q <= col_q + EncRowW'(1);
+              row_q <= (EncRowW - 1)'(take_next);
+              len_this_q <= len_next_q;
+              len_next_q <= probe_len[0];
             end else begin
-              group_q <= '0;
-              col_q   <= col_q + (EncRowW - 1)'(1);
+              col_q <= col_q + EncRowW'(2);
+              row_q <= '0;
+              len_this_q <= probe_len[0];
+              len_next_q <= probe_len[1];
             end
             if (seg_end) begin
               seg_open_q <= 1'b0;
@@ -396,14 +461,28 @@ module gal_enc_out
     end
   end
 
+  // bit selection as an offset on the position in y
+  assign pos_offset = (job_q.mode == RM_PUNCTURING) ?
+      PosW'((EW'(1) << job_q.n_log2) - job_q.e_seg) : '0;
+  assign pos_mask = PosW'((EW'(1) << job_q.n_log2) - EW'(1));
+
+  // two rows per cycle, the even one first
+  assign table_next = table_start_q + table_step_q;
+
   always_ff @(posedge clk) begin
     if (state_q == OUT_TABLE) begin
-      row_start_q[table_row_q[EncRowW-2:0]]   <= table_start_q;
-      row_start_q[table_row_q[EncRowW-2:0]+1] <= table_start_q + table_step_q;
+      for (int g = 0; g < Groups; g++) begin
+        for (int l = 0; l < Lanes; l += 2) begin
+          if (table_row_q[EncRowW-2:1] == (EncRowW - 2)'((g * Lanes + l) >> 1)) begin
+            row_pos_q[g][l]   <= (PosW'(table_start_q) + pos_offset) & pos_mask;
+            row_pos_q[g][l+1] <= (PosW'(table_next) + pos_offset) & pos_mask;
+          end
+        end
+      end
     end
   end
 
-  // stage 1: group command
+  // stage 1: cycle command
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -421,7 +500,9 @@ module gal_enc_out
   always_ff @(posedge clk) begin
     if (advance && issue) begin
       s1_cmd.col <= col_q;
-      s1_cmd.group <= group_q;
+      s1_cmd.row <= row_q;
+      s1_cmd.first <= (state_q == OUT_PAD) ? '0 : take_first;
+      s1_cmd.count <= (state_q == OUT_PAD) ? (LaneW + 1)'(1) : take_count;
       s1_cmd.buffer <= buffer_q;
       s1_cmd.pad <= (state_q == OUT_PAD);
       s1_cmd.seg_end <= (state_q == OUT_RUN) && seg_end;
@@ -429,17 +510,13 @@ module gal_enc_out
     end
   end
 
-  // stage 2: bit index inside the segment's rate-matched sequence
+  // stage 2: positions of row lane l in this column (rows of residue l) and in the next (row l)
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      lane_row[l]   = {1'b0, s1_cmd.group, LaneW'(l)};
-      lane_index[l] = row_start_q[lane_row[l][EncRowW-2:0]] + EW'(s1_cmd.col);
-      if (s1_cmd.pad) begin
-        lane_valid[l] = (l == 0);
-      end else begin
-        lane_valid[l] = ((EncRowW + 1)'(lane_row[l]) + (EncRowW + 1)'(s1_cmd.col)
-            < (EncRowW + 1)'(job_q.rows)) && (lane_index[l] < job_q.e_seg);
-      end
+      lane_group[l] = s1_cmd.row[EncRowW-2:LaneW]
+          + GroupW'(LaneW'(l) < s1_cmd.row[LaneW-1:0]);
+      near_pos[l] = (row_pos_q[lane_group[l]][l] + PosW'(s1_cmd.col)) & pos_mask;
+      far_pos[l] = (row_pos_q[0][l] + PosW'(s1_cmd.col) + PosW'(1)) & pos_mask;
     end
   end
 
@@ -449,26 +526,33 @@ module gal_enc_out
       s2_seg_end <= s1_cmd.seg_end;
       s2_job_end <= s1_cmd.job_end;
       s2_pad <= s1_cmd.pad;
-      s2_index <= lane_index;
-      s2_lane_valid <= lane_valid;
+      s2_row <= s1_cmd.row[LaneW-1:0];
+      s2_first <= s1_cmd.first;
+      s2_count <= s1_cmd.count;
+      s2_near <= near_pos;
+      s2_far <= far_pos;
     end
   end
 
-  // stage 3: bit selection and sub-block interleaver
+  // stage 3: rotate both columns into output order
   always_comb begin
-    block_log2 = job_q.n_log2 - LogNW'(5);
-    code_size  = EW'(1) << job_q.n_log2;
-    lane_count = '0;
-    for (int l = 0; l < Lanes; l++) begin
-      case (job_q.mode)
-        RM_PUNCTURING: lane_pos[l] = PosW'(s2_index[l] + punct_offset_q);
-        RM_REPETITION: lane_pos[l] = PosW'(s2_index[l] & (code_size - EW'(1)));
-        default: lane_pos[l] = PosW'(s2_index[l]);
-      endcase
-      lane_block[l] = 5'(lane_pos[l] >> block_log2);
-      lane_addr[l] = (PosW'(SubBlock[lane_block[l]]) << block_log2)
-          | (lane_pos[l] & ((PosW'(1) << block_log2) - PosW'(1)));
-      lane_count = lane_count + (LaneW + 1)'(s2_lane_valid[l]);
+    near_rot = s2_near;
+    far_rot  = s2_far;
+    for (int s = 0; s < LaneW; s++) begin
+      near_step = near_rot;
+      far_step  = far_rot;
+      for (int j = 0; j < Lanes; j++) begin
+        if (s2_row[s]) begin
+          near_rot[j] = near_step[(j+(1<<s))%Lanes];
+        end
+        if (s2_first[s]) begin
+          far_rot[j] = far_step[(j+Lanes-(1<<s))%Lanes];
+        end
+      end
+    end
+    for (int j = 0; j < Lanes; j++) begin
+      lane_addr[j]  = ((LaneW + 1)'(j) < s2_first) ? near_rot[j] : far_rot[j];
+      lane_valid[j] = ((LaneW + 1)'(j) < s2_count) && !s2_pad;
     end
   end
 
@@ -478,18 +562,29 @@ module gal_enc_out
       s3_seg_end <= s2_seg_end;
       s3_job_end <= s2_job_end;
       s3_addr <= lane_addr;
-      s3_lane_valid <= s2_lane_valid & {Lanes{!s2_pad}};
-      s3_count <= lane_count;
+      s3_lane_valid <= lane_valid;
+      s3_count <= s2_count;
     end
   end
 
-  // stage 4: codeword read
+  // stage 4: codeword read through the sub-block interleaver of the job's code size
   assign read_source = codeword[s3_buffer];
+
+  always_comb begin
+    interleaved = '0;
+    for (int n = 5; n <= EncLogNMax; n++) begin
+      if (job_q.n_log2 == LogNW'(n)) begin
+        for (int m = 0; m < (1 << n); m++) begin
+          interleaved[m] = read_source[(int'(SubBlock[m>>(n-5)]) << (n - 5)) | (m & ((1 << (n - 5)) - 1))];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (advance && s3_valid) begin
       for (int l = 0; l < Lanes; l++) begin
-        s4_bits[l] <= s3_lane_valid[l] && read_source[s3_addr[l]];
+        s4_bits[l] <= s3_lane_valid[l] && interleaved[s3_addr[l]];
       end
       s4_count   <= s3_count;
       s4_job_end <= s3_job_end;
