@@ -7,6 +7,10 @@ module gal_enc_out
     localparam int unsigned GroupW = $clog2(Groups),
     localparam int unsigned PosW = EncLogNMax,
     localparam int unsigned LenW = EncRowW,
+    localparam int unsigned Banks = 16,
+    localparam int unsigned BankW = $clog2(Banks),
+    localparam int unsigned BankBits = EncNMax / Banks,
+    localparam int unsigned BankAddrW = PosW - BankW,
     localparam int unsigned FillW = $clog2(AxiDataW),
     localparam int unsigned BeatCountW = 8,
     localparam int unsigned FifoDepth = 4
@@ -155,17 +159,34 @@ module gal_enc_out
   logic kill;
   logic pipe_empty;
 
-  logic [Lanes-1:0][GroupW-1:0] lane_group;
+  // slots: row lane of each slot and slot of each row lane
+  logic [Lanes-1:0][LaneW-1:0] slot_lane_q;
+  logic [Lanes-1:0][LaneW-1:0] lane_slot_q;
+  logic [Banks-1:0] bank_taken_q;
+  logic [1:0][GroupW-1:0] table_group;
+  logic [1:0][LaneW-1:0] table_lane;
+  logic [1:0][PosW-1:0] table_pos;
+  logic [1:0][LaneW-1:0] table_slot;
+  logic [1:0] table_live;
+
+  logic [Lanes-1:0][GroupW-1:0] slot_group;
   logic [Lanes-1:0][PosW-1:0] near_pos;
   logic [Lanes-1:0][PosW-1:0] far_pos;
-  logic [Lanes-1:0][PosW-1:0] near_rot;
-  logic [Lanes-1:0][PosW-1:0] far_rot;
-  logic [Lanes-1:0][PosW-1:0] near_step;
-  logic [Lanes-1:0][PosW-1:0] far_step;
-  logic [Lanes-1:0][PosW-1:0] lane_addr;
-  logic [Lanes-1:0] lane_valid;
   logic [EncNMax-1:0] read_source;
   logic [EncNMax-1:0] interleaved;
+  logic [Banks-1:0][BankBits-1:0] bank_bits;
+  logic [Banks-1:0][BankBits-1:0] bank_rot;
+  logic [Banks-1:0][BankBits-1:0] bank_step;
+  logic [Lanes-1:0] slot_near_bit;
+  logic [Lanes-1:0] slot_far_bit;
+  logic [Lanes-1:0] row_near_bit;
+  logic [Lanes-1:0] row_far_bit;
+  logic [Lanes-1:0] near_rot;
+  logic [Lanes-1:0] far_rot;
+  logic [Lanes-1:0] near_step;
+  logic [Lanes-1:0] far_step;
+  logic [Lanes-1:0] lane_bit;
+  logic [Lanes-1:0] lane_valid;
 
   logic s1_valid;
   group_cmd_t s1_cmd;
@@ -174,18 +195,22 @@ module gal_enc_out
   logic s2_seg_end;
   logic s2_job_end;
   logic s2_pad;
+  logic [BankW-1:0] s2_turn;
   logic [LaneW-1:0] s2_row;
   logic [LaneW:0] s2_first;
   logic [LaneW:0] s2_count;
-  logic [Lanes-1:0][PosW-1:0] s2_near;
-  logic [Lanes-1:0][PosW-1:0] s2_far;
+  logic [Lanes-1:0][BankAddrW-1:0] s2_near;
+  logic [Lanes-1:0][BankAddrW-1:0] s2_far;
   logic s3_valid;
   logic s3_buffer;
   logic s3_seg_end;
   logic s3_job_end;
-  logic [Lanes-1:0][PosW-1:0] s3_addr;
-  logic [Lanes-1:0] s3_lane_valid;
+  logic s3_pad;
+  logic [LaneW-1:0] s3_row;
+  logic [LaneW:0] s3_first;
   logic [LaneW:0] s3_count;
+  logic [Lanes-1:0] s3_near;
+  logic [Lanes-1:0] s3_far;
   logic s4_valid;
   logic s4_job_end;
   logic [Lanes-1:0] s4_bits;
@@ -318,16 +343,17 @@ module gal_enc_out
           table_row_q   <= table_row_q + EncRowW'(2);
           table_start_q <= table_start_q + (table_step_q << 1) - EW'(1);
           table_step_q  <= table_step_q - EW'(2);
-          if (table_next < job_q.e_seg) begin
+          if (table_live[1] && (table_next < job_q.e_seg)) begin
             last_row_q   <= table_row_q[EncRowW-2:0] + (EncRowW - 1)'(1);
             last_cells_q <= LenW'(job_q.e_seg - table_next);
-          end else if (table_start_q < job_q.e_seg) begin
+          end else if (table_live[0] && (table_start_q < job_q.e_seg)) begin
             last_row_q   <= table_row_q[EncRowW-2:0];
             last_cells_q <= LenW'(job_q.e_seg - table_start_q);
           end
           if (kill) begin
             state_q <= OUT_KILL;
-          end else if (table_row_q + EncRowW'(2) >= job_q.rows) begin
+          end else if ((table_row_q + EncRowW'(2) >= job_q.rows)
+                       && (table_row_q + EncRowW'(2) >= EncRowW'(Lanes))) begin
             state_q <= OUT_WAIT;
           end
         end
@@ -466,17 +492,47 @@ module gal_enc_out
       PosW'((EW'(1) << job_q.n_log2) - job_q.e_seg) : '0;
   assign pos_mask = PosW'((EW'(1) << job_q.n_log2) - EW'(1));
 
-  // two rows per cycle, the even one first
+  // Two rows per cycle, the even one first. Every row of residue l mod 32 starts on the same
+  // position mod 16, and rows 0 to 31 cover each residue mod 16 exactly twice, so each row lane
+  // gets one of the two slots of its bank. Rows past T keep the quadratic so that rows 0 to 31
+  // are always complete.
   assign table_next = table_start_q + table_step_q;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      table_group[h] = table_row_q[EncRowW-2:LaneW];
+      table_lane[h] = {table_row_q[LaneW-1:1], 1'(h)};
+      table_pos[h] = (PosW'((h == 0) ? table_start_q : table_next) + pos_offset) & pos_mask;
+      table_live[h] = (EncRowW'({table_row_q[EncRowW-1:1], 1'(h)}) < job_q.rows);
+    end
+    if (table_group[0] == '0) begin
+      table_slot[0] = {table_pos[0][BankW-1:0], bank_taken_q[table_pos[0][BankW-1:0]]};
+      table_slot[1] = {table_pos[1][BankW-1:0], bank_taken_q[table_pos[1][BankW-1:0]]
+          || (table_pos[1][BankW-1:0] == table_pos[0][BankW-1:0])};
+    end else begin
+      table_slot[0] = lane_slot_q[table_lane[0]];
+      table_slot[1] = lane_slot_q[table_lane[1]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_taken_q <= '0;
+    end else if (state_q == OUT_IDLE) begin
+      bank_taken_q <= '0;
+    end else if ((state_q == OUT_TABLE) && (table_group[0] == '0)) begin
+      bank_taken_q[table_pos[0][BankW-1:0]] <= 1'b1;
+      bank_taken_q[table_pos[1][BankW-1:0]] <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (state_q == OUT_TABLE) begin
-      for (int g = 0; g < Groups; g++) begin
-        for (int l = 0; l < Lanes; l += 2) begin
-          if (table_row_q[EncRowW-2:1] == (EncRowW - 2)'((g * Lanes + l) >> 1)) begin
-            row_pos_q[g][l]   <= (PosW'(table_start_q) + pos_offset) & pos_mask;
-            row_pos_q[g][l+1] <= (PosW'(table_next) + pos_offset) & pos_mask;
-          end
+      for (int h = 0; h < 2; h++) begin
+        row_pos_q[table_group[h]][table_slot[h]] <= table_pos[h];
+        if (table_group[h] == '0) begin
+          lane_slot_q[table_lane[h]] <= table_slot[h];
+          slot_lane_q[table_slot[h]] <= table_lane[h];
         end
       end
     end
@@ -510,13 +566,12 @@ module gal_enc_out
     end
   end
 
-  // stage 2: positions of row lane l in this column (rows of residue l) and in the next (row l)
+  // stage 2: slot positions in this column (row of the slot's residue) and in the next (row 0 to 31)
   always_comb begin
-    for (int l = 0; l < Lanes; l++) begin
-      lane_group[l] = s1_cmd.row[EncRowW-2:LaneW]
-          + GroupW'(LaneW'(l) < s1_cmd.row[LaneW-1:0]);
-      near_pos[l] = (row_pos_q[lane_group[l]][l] + PosW'(s1_cmd.col)) & pos_mask;
-      far_pos[l] = (row_pos_q[0][l] + PosW'(s1_cmd.col) + PosW'(1)) & pos_mask;
+    for (int k = 0; k < Lanes; k++) begin
+      slot_group[k] = s1_cmd.row[EncRowW-2:LaneW] + GroupW'(slot_lane_q[k] < s1_cmd.row[LaneW-1:0]);
+      near_pos[k] = (row_pos_q[slot_group[k]][k] + PosW'(s1_cmd.col)) & pos_mask;
+      far_pos[k] = (row_pos_q[0][k] + PosW'(s1_cmd.col) + PosW'(1)) & pos_mask;
     end
   end
 
@@ -526,49 +581,20 @@ module gal_enc_out
       s2_seg_end <= s1_cmd.seg_end;
       s2_job_end <= s1_cmd.job_end;
       s2_pad <= s1_cmd.pad;
+      s2_turn <= s1_cmd.col[BankW-1:0];
       s2_row <= s1_cmd.row[LaneW-1:0];
       s2_first <= s1_cmd.first;
       s2_count <= s1_cmd.count;
-      s2_near <= near_pos;
-      s2_far <= far_pos;
-    end
-  end
-
-  // stage 3: rotate both columns into output order
-  always_comb begin
-    near_rot = s2_near;
-    far_rot  = s2_far;
-    for (int s = 0; s < LaneW; s++) begin
-      near_step = near_rot;
-      far_step  = far_rot;
-      for (int j = 0; j < Lanes; j++) begin
-        if (s2_row[s]) begin
-          near_rot[j] = near_step[(j+(1<<s))%Lanes];
-        end
-        if (s2_first[s]) begin
-          far_rot[j] = far_step[(j+Lanes-(1<<s))%Lanes];
-        end
+      for (int k = 0; k < Lanes; k++) begin
+        s2_near[k] <= near_pos[k][PosW-1:BankW];
+        s2_far[k]  <= far_pos[k][PosW-1:BankW];
       end
     end
-    for (int j = 0; j < Lanes; j++) begin
-      lane_addr[j]  = ((LaneW + 1)'(j) < s2_first) ? near_rot[j] : far_rot[j];
-      lane_valid[j] = ((LaneW + 1)'(j) < s2_count) && !s2_pad;
-    end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance && s2_valid) begin
-      s3_buffer <= s2_buffer;
-      s3_seg_end <= s2_seg_end;
-      s3_job_end <= s2_job_end;
-      s3_addr <= lane_addr;
-      s3_lane_valid <= lane_valid;
-      s3_count <= s2_count;
-    end
-  end
-
-  // stage 4: codeword read through the sub-block interleaver of the job's code size
-  assign read_source = codeword[s3_buffer];
+  // stage 3: codeword read through the sub-block interleaver of the job's code size, with the
+  // banks of y (position mod 16) turned by the column so that slot k reads bank k/2 and k/2+1
+  assign read_source = codeword[s2_buffer];
 
   always_comb begin
     interleaved = '0;
@@ -579,13 +605,69 @@ module gal_enc_out
         end
       end
     end
+    for (int b = 0; b < Banks; b++) begin
+      for (int u = 0; u < BankBits; u++) begin
+        bank_bits[b][u] = interleaved[u*Banks+b];
+      end
+    end
+    bank_rot = bank_bits;
+    for (int s = 0; s < BankW; s++) begin
+      bank_step = bank_rot;
+      for (int b = 0; b < Banks; b++) begin
+        if (s2_turn[s]) begin
+          bank_rot[b] = bank_step[(b+(1<<s))%Banks];
+        end
+      end
+    end
+    for (int k = 0; k < Lanes; k++) begin
+      slot_near_bit[k] = bank_rot[k/2][s2_near[k]];
+      slot_far_bit[k]  = bank_rot[(k/2+1)%Banks][s2_far[k]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && s2_valid) begin
+      s3_buffer <= s2_buffer;
+      s3_seg_end <= s2_seg_end;
+      s3_job_end <= s2_job_end;
+      s3_pad <= s2_pad;
+      s3_row <= s2_row;
+      s3_first <= s2_first;
+      s3_count <= s2_count;
+      s3_near <= slot_near_bit;
+      s3_far <= slot_far_bit;
+    end
+  end
+
+  // stage 4: back to row lanes, then both columns into output order
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      row_near_bit[l] = s3_near[lane_slot_q[l]];
+      row_far_bit[l]  = s3_far[lane_slot_q[l]];
+    end
+    near_rot = row_near_bit;
+    far_rot  = row_far_bit;
+    for (int s = 0; s < LaneW; s++) begin
+      near_step = near_rot;
+      far_step  = far_rot;
+      for (int j = 0; j < Lanes; j++) begin
+        if (s3_row[s]) begin
+          near_rot[j] = near_step[(j+(1<<s))%Lanes];
+        end
+        if (s3_first[s]) begin
+          far_rot[j] = far_step[(j+Lanes-(1<<s))%Lanes];
+        end
+      end
+    end
+    for (int j = 0; j < Lanes; j++) begin
+      lane_bit[j]   = ((LaneW + 1)'(j) < s3_first) ? near_rot[j] : far_rot[j];
+      lane_valid[j] = ((LaneW + 1)'(j) < s3_count) && !s3_pad;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (advance && s3_valid) begin
-      for (int l = 0; l < Lanes; l++) begin
-        s4_bits[l] <= s3_lane_valid[l] && interleaved[s3_addr[l]];
-      end
+      s4_bits    <= lane_bit & lane_valid;
       s4_count   <= s3_count;
       s4_job_end <= s3_job_end;
     end
