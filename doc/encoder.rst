@@ -205,26 +205,52 @@ Implementation
 --------------
 
 ``gal_enc`` accepts a job when its front end is idle. The front end computes
-the code parameters in four cycles, reads the payload with one read of
-ceil(A / 128) beats and computes both segment CRCs while the beats stream in,
-128 bits per cycle. Each segment's bits are realigned so that the segment
-ends on a beat boundary. Leading zeros do not change a CRC that starts at
-zero, so the filler bit and the alignment need no special case.
+the code parameters in four cycles. It then issues the payload read of
+ceil(A / 128) beats and, in the same cycle, one request to ``gal_cons`` for
+the frozen and parity-check masks. Both segments of a job share one code, so
+one request serves the job. The mask beats are stored as they arrive (16
+beats of 64 frozen and 64 parity-check bits), which keeps the construction
+service free for schedule building while the payload is still being read.
+Both segment CRCs are computed while the beats stream in, 128 bits per cycle.
+Each segment's bits are realigned so that the segment ends on a beat boundary.
+Leading zeros do not change a CRC that starts at zero, so the filler bit and
+the alignment need no special case.
 
 When the payload is complete and a codeword buffer is free, the front end
-requests the segment's frozen and parity-check masks from ``gal_cons``. It
-places the data bits 64 positions per cycle, adds the parity-check bits and
-runs the polar transform into one of two 1,024-bit codeword buffers. A
-transformed 64-bit chunk is XORed into every chunk of the buffer whose index
-it covers, so the codeword is complete one cycle after the last chunk. The
-second segment is transformed into the other buffer while the first is being
-output.
+starts the segment. It reads the stored masks, places the data bits 64
+positions per cycle, adds the parity-check bits and runs the polar transform
+into one of two 1,024-bit codeword buffers. A transformed 64-bit chunk is
+XORed into every chunk of the buffer whose index it covers, so the codeword
+is complete one cycle after the last chunk. The second segment is transformed
+into the other buffer while the first is being output.
 
-The output side reads up to 32 rows of one channel-interleaver column per
-cycle, so a column of L cells takes ceil(L / 32) cycles. At E = 8,192 a
-segment takes 320 cycles, an average of 25.6 bits per cycle. For each row it
-forms the index R(r) + c, applies bit selection and the sub-block
-interleaver, and reads the codeword bit. A packer appends the valid bits into
+Output
+~~~~~~
+
+The output side holds, for every row r of the triangle, the position in y of
+the row's first cell, (R(r) + o) mod N, where o = N - E in puncturing mode
+and 0 otherwise. This folds bit selection into the position, and cell (r, c)
+is read at y position (R(r) + o + c) mod N. The table is built two rows per
+cycle when the job is handed over, together with the length of every column.
+
+Each cycle takes the rest of the current column, up to 32 cells, and when
+that ends the column, up to 32 cells from the top of the next column. A cycle
+therefore gives 32 to 64 coded bits except where two short columns at the end
+of a segment hold fewer than 32 cells between them. The cells of one cycle
+come from 32 row lanes. Row lane l serves the rows of residue l mod 32 in the
+current column and row l in the next one.
+
+The codeword is read through 16 banks of y, bank b holding the positions
+equal to b mod 16. Every row of residue l mod 32 starts on the same position
+mod 16, and rows 0 to 31 start on each residue mod 16 exactly twice, so each
+row lane is given one of the two slots of its bank when the table is built.
+The banks are turned by the column number, so slot k always reads bank
+floor(k / 2) for the current column and the next bank for the following
+column. Each slot read selects 1 of 64 bits instead of 1 of 1,024. The
+sub-block interleaver is applied once in front of the banks as a fixed
+permutation for each code size.
+
+The bits are returned to row lanes, rotated into output order and appended to
 16-byte beats for the write. Output of a job starts when its first segment is
 transformed, and the next job's front end can run during it.
 

@@ -256,6 +256,12 @@ module gal_enc_chk
       cons_enc_mask.last == (int'(mask_beat_q) + 1 == mask_beats[0]))
   else $error("%m: mask last flag does not match N");
 
+  // the masks are requested with the payload read, not after it
+  mask_request_with_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(enc_dma_rd_req_valid) |-> $rose(enc_cons_req_valid))
+  else $error("%m: payload read requested without the mask request");
+
   // codeword buffers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -58,6 +58,7 @@ module gal_enc
     FRONT_SEG,
     FRONT_RUN,
     FRONT_EVENT,
+    FRONT_DRAIN,
     FRONT_FAIL
   } front_state_e;
 
@@ -107,6 +108,8 @@ module gal_enc
   logic load_err;
   logic asm_start;
   logic asm_idle;
+  logic mask_open;
+  logic mask_pending;
 
   logic rd_seg;
   logic [EncSegBeatW-1:0] rd_index;
@@ -218,6 +221,7 @@ module gal_enc
             end else begin
               state_q <= FRONT_FETCH;
               rd_req_valid_q <= 1'b1;
+              cons_req_valid_q <= 1'b1;
             end
           end
         end
@@ -226,10 +230,10 @@ module gal_enc
           if (load_done) begin
             if (load_err) begin
               fail_status_q <= STATUS_BUS_ERR;
-              state_q <= FRONT_FAIL;
+              state_q <= FRONT_DRAIN;
             end else if (abort_hit) begin
               fail_status_q <= STATUS_ABORTED;
-              state_q <= FRONT_FAIL;
+              state_q <= FRONT_DRAIN;
             end else begin
               state_q <= FRONT_SEG;
             end
@@ -239,9 +243,8 @@ module gal_enc
         FRONT_SEG: begin
           if (abort_hit) begin
             fail_status_q <= STATUS_ABORTED;
-            state_q <= FRONT_FAIL;
+            state_q <= FRONT_DRAIN;
           end else if (!busy_q[buffer_ptr_q] && asm_idle) begin
-            cons_req_valid_q <= 1'b1;
             state_q <= FRONT_RUN;
           end
         end
@@ -257,6 +260,13 @@ module gal_enc
             buffer_ptr_q <= !buffer_ptr_q;
             seg_q <= 1'b1;
             state_q <= (seg_q || !two_seg_q) ? FRONT_IDLE : FRONT_SEG;
+          end
+        end
+
+        // the masks of the request still arrive before the store is opened again
+        FRONT_DRAIN: begin
+          if (!cons_req_valid_q && !mask_pending) begin
+            state_q <= FRONT_FAIL;
           end
         end
 
@@ -367,6 +377,7 @@ module gal_enc
   end
 
   assign load_start = (state_q == FRONT_POST) && out_job_push_ready && !abort_hit;
+  assign mask_open = load_start;
   assign asm_start = (state_q == FRONT_SEG) && !abort_hit && !busy_q[buffer_ptr_q] && asm_idle;
 
   assign enc_host_job_ready = job_ready_q;
@@ -413,6 +424,8 @@ module gal_enc
       .start_buffer       (buffer_ptr_q),
       .start_crc_long     (crc_long_q),
       .idle               (asm_idle),
+      .mask_open          (mask_open),
+      .mask_pending       (mask_pending),
       .rd_seg             (rd_seg),
       .rd_index           (rd_index),
       .rd_data            (rd_data),

@@ -23,6 +23,9 @@ module gal_enc_asm
     input  logic             start_crc_long,
     output logic             idle,
 
+    input  logic mask_open,
+    output logic mask_pending,
+
     output logic                             rd_seg,
     output logic [EncSegBeatW-1:0]           rd_index,
     input  logic [   AxiDataW-1:0]           rd_data,
@@ -68,17 +71,18 @@ module gal_enc_asm
   logic [HaveW-1:0] rem;
   logic refill;
 
-  // mask pipeline
-  logic live_q;
-  logic slice_in_ready;
-  logic mask_valid;
-  logic mask_ready;
+  // mask store, filled once per job and read once per segment
+  logic mask_open_q;
+  logic [EncChunkW:0] mask_fill_q;
+  logic mask_write;
+  logic mask_issue;
   logic mask_take;
+  logic mask_valid_q;
   logic mask_all_q;
-  // the beat count is known from N, so the last flag is left to the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  gal_enc_mask_beat_t mask_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [EncChunkW-1:0] mask_beat_index_q;
+  logic mask_beat_last_q;
+  logic [Lanes-1:0] mask_frozen;
+  logic [Lanes-1:0] mask_pc;
 
   logic [Lanes-1:0] lane_info;
   logic [Lanes-1:0] lane_data;
@@ -140,28 +144,35 @@ module gal_enc_asm
     return mask;
   endfunction
 
-  // the slice is ready in reset, so its ready is held low until the first cycle after reset
+  // the beat count is known from N, so the last flag only closes the store
+  assign mask_write = cons_enc_mask_valid && mask_open_q;
+  assign enc_cons_mask_ready = mask_open_q;
+  assign mask_pending = mask_open_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
+      mask_open_q <= 1'b0;
+      mask_fill_q <= '0;
+    end else if (mask_open) begin
+      mask_open_q <= 1'b1;
+      mask_fill_q <= '0;
+    end else if (mask_write) begin
+      mask_open_q <= !cons_enc_mask.last;
+      mask_fill_q <= mask_fill_q + (EncChunkW + 1)'(1);
     end
   end
 
-  assign enc_cons_mask_ready = slice_in_ready && live_q;
-
-  gal_reg_slice #(
-      .Width($bits(gal_enc_mask_beat_t))
-  ) u_mask_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cons_enc_mask_valid && live_q),
-      .in_ready (slice_in_ready),
-      .in_data  (cons_enc_mask),
-      .out_valid(mask_valid),
-      .out_ready(mask_ready),
-      .out_data (mask_beat)
+  gal_ram_1r1w #(
+      .Width(2 * Lanes),
+      .Depth(EncChunks)
+  ) u_mask_store (
+      .clk    (clk),
+      .wr_en  (mask_write),
+      .wr_addr(mask_fill_q[EncChunkW-1:0]),
+      .wr_data({cons_enc_mask.frozen, cons_enc_mask.pc}),
+      .rd_en  (mask_issue),
+      .rd_addr(mask_index_q),
+      .rd_data({mask_frozen, mask_pc})
   );
 
   assign idle = (state_q == ASM_IDLE);
@@ -255,24 +266,35 @@ module gal_enc_asm
   end
 
   // stage a1: lane classes and group counts
-  assign mask_ready = (state_q == ASM_RUN) && !mask_all_q && (!a1_valid || a1_ready);
-  assign mask_take  = mask_valid && mask_ready;
+  assign mask_issue = (state_q == ASM_RUN) && !mask_all_q
+      && ((EncChunkW + 1)'(mask_index_q) < mask_fill_q) && (!mask_valid_q || mask_take);
+  assign mask_take = mask_valid_q && (!a1_valid || a1_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a1_valid <= 1'b0;
+      mask_valid_q <= 1'b0;
       mask_index_q <= '0;
       mask_all_q <= 1'b0;
+      mask_beat_index_q <= '0;
+      mask_beat_last_q <= 1'b0;
     end else begin
       if (!a1_valid || a1_ready) begin
         a1_valid <= mask_take;
       end
+      if (mask_issue) begin
+        mask_valid_q <= 1'b1;
+      end else if (mask_take) begin
+        mask_valid_q <= 1'b0;
+      end
       if (state_q == ASM_IDLE) begin
         mask_index_q <= '0;
         mask_all_q   <= 1'b0;
-      end else if (mask_take) begin
+      end else if (mask_issue) begin
         mask_index_q <= mask_index_q + EncChunkW'(1);
-        mask_all_q   <= (mask_index_q == beats_left_q);
+        mask_all_q <= (mask_index_q == beats_left_q);
+        mask_beat_index_q <= mask_index_q;
+        mask_beat_last_q <= (mask_index_q == beats_left_q);
       end
     end
   end
@@ -280,8 +302,8 @@ module gal_enc_asm
   // an N=32 code uses the lower half of its beat only
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      lane_info[l] = !mask_beat.frozen[l] && ((n_log2_q != LogNW'(5)) || (l < Lanes / 2));
-      lane_data[l] = lane_info[l] && !mask_beat.pc[l];
+      lane_info[l] = !mask_frozen[l] && ((n_log2_q != LogNW'(5)) || (l < Lanes / 2));
+      lane_data[l] = lane_info[l] && !mask_pc[l];
     end
     for (int g = 0; g < Groups; g++) begin
       group_count[g] = '0;
@@ -295,11 +317,11 @@ module gal_enc_asm
   always_ff @(posedge clk) begin
     if (mask_take) begin
       a1_data <= lane_data;
-      a1_pc <= lane_info & mask_beat.pc;
+      a1_pc <= lane_info & mask_pc;
       a1_in_group <= in_group;
       a1_group_total <= group_count;
-      a1_index <= mask_index_q;
-      a1_last <= (mask_index_q == beats_left_q);
+      a1_index <= mask_beat_index_q;
+      a1_last <= mask_beat_last_q;
     end
   end
 

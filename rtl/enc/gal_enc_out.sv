@@ -3,6 +3,8 @@ module gal_enc_out
 #(
     localparam int unsigned Lanes = EncLanes,
     localparam int unsigned LaneW = $clog2(Lanes),
+    localparam int unsigned OutLanes = 2 * Lanes,
+    localparam int unsigned CountW = LaneW + 2,
     localparam int unsigned Groups = EncRowsMax / Lanes,
     localparam int unsigned GroupW = $clog2(Groups),
     localparam int unsigned PosW = EncLogNMax,
@@ -62,7 +64,7 @@ module gal_enc_out
     logic [EncRowW-1:0] col;
     logic [EncRowW-2:0] row;
     logic [LaneW:0] first;
-    logic [LaneW:0] count;
+    logic [CountW-1:0] count;
     logic buffer;
     logic seg_end;
     logic job_end;
@@ -148,7 +150,7 @@ module gal_enc_out
   logic [LenW-1:0] rest;
   logic [LenW-1:0] take_next;
   logic [LaneW:0] take_first;
-  logic [LaneW:0] take_count;
+  logic [CountW-1:0] take_count;
   logic rest_long;
   logic next_done;
   logic seg_end;
@@ -182,11 +184,11 @@ module gal_enc_out
   logic [Lanes-1:0] row_near_bit;
   logic [Lanes-1:0] row_far_bit;
   logic [Lanes-1:0] near_rot;
-  logic [Lanes-1:0] far_rot;
+  logic [OutLanes-1:0] far_shift;
   logic [Lanes-1:0] near_step;
-  logic [Lanes-1:0] far_step;
-  logic [Lanes-1:0] lane_bit;
-  logic [Lanes-1:0] lane_valid;
+  logic [OutLanes-1:0] far_step;
+  logic [OutLanes-1:0] lane_bit;
+  logic [OutLanes-1:0] lane_valid;
 
   logic s1_valid;
   group_cmd_t s1_cmd;
@@ -198,7 +200,7 @@ module gal_enc_out
   logic [BankW-1:0] s2_turn;
   logic [LaneW-1:0] s2_row;
   logic [LaneW:0] s2_first;
-  logic [LaneW:0] s2_count;
+  logic [CountW-1:0] s2_count;
   logic [Lanes-1:0][BankAddrW-1:0] s2_near;
   logic [Lanes-1:0][BankAddrW-1:0] s2_far;
   logic s3_valid;
@@ -208,19 +210,19 @@ module gal_enc_out
   logic s3_pad;
   logic [LaneW-1:0] s3_row;
   logic [LaneW:0] s3_first;
-  logic [LaneW:0] s3_count;
+  logic [CountW-1:0] s3_count;
   logic [Lanes-1:0] s3_near;
   logic [Lanes-1:0] s3_far;
   logic s4_valid;
   logic s4_job_end;
-  logic [Lanes-1:0] s4_bits;
-  logic [LaneW:0] s4_count;
+  logic [OutLanes-1:0] s4_bits;
+  logic [CountW-1:0] s4_count;
 
   // packer
   logic [AxiDataW-1:0] pack_q;
   logic [FillW-1:0] fill_q;
   logic flush_q;
-  logic [AxiDataW+Lanes-1:0] pack_sum;
+  logic [AxiDataW+OutLanes-1:0] pack_sum;
   logic [FillW+1:0] pack_total;
   logic push_valid;
   logic push_ready;
@@ -261,17 +263,14 @@ module gal_enc_out
   always_comb begin
     rest = len_this_q - LenW'(row_q);
     rest_long = (rest > LenW'(Lanes));
-    take_next = LenW'(Lanes) - rest;
-    if (take_next > len_next_q) begin
-      take_next = len_next_q;
-    end
+    take_next = (len_next_q > LenW'(Lanes)) ? LenW'(Lanes) : len_next_q;
     if (rest_long) begin
       take_first = (LaneW + 1)'(Lanes);
-      take_count = (LaneW + 1)'(Lanes);
+      take_count = CountW'(Lanes);
       next_done  = 1'b0;
     end else begin
       take_first = (LaneW + 1)'(rest);
-      take_count = (LaneW + 1)'(rest + take_next);
+      take_count = CountW'(rest + take_next);
       next_done  = (take_next == len_next_q);
     end
     seg_end = next_done && (probe_len[0] == '0);
@@ -558,7 +557,7 @@ module gal_enc_out
       s1_cmd.col <= col_q;
       s1_cmd.row <= row_q;
       s1_cmd.first <= (state_q == OUT_PAD) ? '0 : take_first;
-      s1_cmd.count <= (state_q == OUT_PAD) ? (LaneW + 1)'(1) : take_count;
+      s1_cmd.count <= (state_q == OUT_PAD) ? CountW'(1) : take_count;
       s1_cmd.buffer <= buffer_q;
       s1_cmd.pad <= (state_q == OUT_PAD);
       s1_cmd.seg_end <= (state_q == OUT_RUN) && seg_end;
@@ -646,22 +645,28 @@ module gal_enc_out
       row_far_bit[l]  = s3_far[lane_slot_q[l]];
     end
     near_rot = row_near_bit;
-    far_rot  = row_far_bit;
     for (int s = 0; s < LaneW; s++) begin
       near_step = near_rot;
-      far_step  = far_rot;
       for (int j = 0; j < Lanes; j++) begin
         if (s3_row[s]) begin
           near_rot[j] = near_step[(j+(1<<s))%Lanes];
         end
-        if (s3_first[s]) begin
-          far_rot[j] = far_step[(j+Lanes-(1<<s))%Lanes];
-        end
       end
     end
-    for (int j = 0; j < Lanes; j++) begin
-      lane_bit[j]   = ((LaneW + 1)'(j) < s3_first) ? near_rot[j] : far_rot[j];
-      lane_valid[j] = ((LaneW + 1)'(j) < s3_count) && !s3_pad;
+    far_shift = OutLanes'(row_far_bit);
+    for (int s = 0; s <= LaneW; s++) begin
+      far_step = far_shift;
+      if (s3_first[s]) begin
+        far_shift = far_step << (1 << s);
+      end
+    end
+    for (int j = 0; j < OutLanes; j++) begin
+      if ((LaneW + 1)'(j) < s3_first && j < Lanes) begin
+        lane_bit[j] = near_rot[j%Lanes];
+      end else begin
+        lane_bit[j] = far_shift[j];
+      end
+      lane_valid[j] = (CountW'(j) < s3_count) && !s3_pad;
     end
   end
 
@@ -693,7 +698,7 @@ module gal_enc_out
   end
 
   // packer
-  assign pack_sum   = (AxiDataW + Lanes)'(pack_q) | ((AxiDataW + Lanes)'(s4_bits) << fill_q);
+  assign pack_sum   = (AxiDataW + OutLanes)'(pack_q) | ((AxiDataW + OutLanes)'(s4_bits) << fill_q);
   assign pack_total = (FillW + 2)'(fill_q) + (FillW + 2)'(s4_count);
 
   always_comb begin

@@ -38,9 +38,9 @@ test-enc: $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb $(ENC_CASES
 	  timeout 900 $(ENC_BUILD)/$$variant/Vgal_enc_tb +seed=$$seed +cases=$(ENC_CASES) \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
 	  rc=$$?; \
-	  grep -E "^enc latency" $$out | sed "s/^/$$variant seed $$seed: /"; \
+	  grep -E "^enc (latency|rate)" $$out | sed "s/^/$$variant seed $$seed: /"; \
 	  for test in enc_grid enc_two_seg enc_wr_backpressure enc_abort enc_read_err enc_write_err enc_reset \
-	      enc_latency; do \
+	      enc_latency enc_rate; do \
 	    if [ $$rc -eq 0 ] && grep -q "^TEST $$test PASS" $$out && grep -q "^TEST enc PASS" $$out \
 	      && ! grep -q -E "Assertion failed|%Error" $$out; then \
 	      echo "TEST $$test.$$variant.$$seed PASS"; \

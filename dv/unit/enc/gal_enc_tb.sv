@@ -9,6 +9,7 @@ module gal_enc_tb;
   localparam longint OutputBase = 64'h0100_0000;
   localparam longint OutputSlot = 64'h1000;
   localparam int unsigned LatencyLimit = 600;
+  localparam int unsigned RateMin = 32;
   localparam int unsigned ConsModelLatency = 80;
   localparam longint WatchdogCycles = 400_000;
   localparam logic [7:0] Unwritten = 8'hA5;
@@ -130,6 +131,7 @@ module gal_enc_tb;
   bit wr_seen[longint];
   longint last_rd_cycle[int];
   longint last_wr_cycle[int];
+  longint first_wr_cycle[int];
   job_t jobs[int];
   int submit_q[$];
   int open_q[$];
@@ -502,6 +504,9 @@ module gal_enc_tb;
         for (int i = 0; i < 16; i++) begin
           if (enc_dma_wr_beat.strb[i]) mem[base+i] = enc_dma_wr_beat.data[8*i+:8];
         end
+        if (wr_index == 0 && job_of_dst.exists(wr_pending[0].addr)) begin
+          first_wr_cycle[job_of_dst[wr_pending[0].addr]] = cycle;
+        end
         if (enc_dma_wr_beat.last != (wr_index == wr_pending[0].beats - 1)) begin
           $display("ERROR write beat %0d of %0d has last %b", wr_index, wr_pending[0].beats,
                    enc_dma_wr_beat.last);
@@ -713,6 +718,7 @@ module gal_enc_tb;
     int chosen[$];
     longint worst;
     int worst_id;
+    int rate_id;
     int dropped;
     int phase_first;
 
@@ -849,6 +855,7 @@ module gal_enc_tb;
     cons_model_latency = 1'b1;
     worst = -1;
     worst_id = -1;
+    rate_id = -1;
     count = 0;
     foreach (cases[i]) begin
       if (big_single(i)) begin
@@ -862,6 +869,9 @@ module gal_enc_tb;
         end else if (last_wr_cycle[id] - last_rd_cycle[id] > worst) begin
           worst = last_wr_cycle[id] - last_rd_cycle[id];
           worst_id = id;
+        end
+        if (rate_id < 0 || cases[i].e_uci > cases[jobs[rate_id].case_index].e_uci) begin
+          rate_id = id;
         end
         count++;
       end
@@ -881,6 +891,26 @@ module gal_enc_tb;
       errors++;
     end
     report("enc_latency", errors_at_start, count);
+
+    // coded bits into the write stream between the first and the last beat of the longest job
+    errors_at_start = errors;
+    if (rate_id < 0 || !first_wr_cycle.exists(rate_id) || !last_wr_cycle.exists(rate_id)
+        || last_wr_cycle[rate_id] <= first_wr_cycle[rate_id]) begin
+      $display("ERROR enc_rate: no codeword write to time");
+      errors++;
+    end else begin
+      int bits;
+      longint span;
+      bits = cases[jobs[rate_id].case_index].e_uci - int'(AxiDataW);
+      span = last_wr_cycle[rate_id] - first_wr_cycle[rate_id];
+      $display("enc rate: E %0d, %0d bits in %0d cycles after the first beat, %0.2f bits per cycle",
+               cases[jobs[rate_id].case_index].e_uci, bits, span, real'(bits) / real'(span));
+      if (longint'(bits) < longint'(RateMin) * span) begin
+        $display("ERROR enc_rate: below %0d bits per cycle", RateMin);
+        errors++;
+      end
+    end
+    report("enc_rate", errors_at_start, 1);
 
     // reset in mid-traffic, then a job offered in the first cycle after the reset ends
     errors_at_start = errors;
