@@ -297,6 +297,9 @@ all streams, two-segment N = 1,024 jobs back to back, slow codeword writes,
 aborts, read and write errors and a reset under traffic. It measures the
 cycles from the handshake of the last payload beat to that of the last
 codeword beat for single-segment N = 1,024 jobs with no stall on any stream.
+For the longest of these jobs it also measures the coded bits written after
+the first codeword beat, divided by the cycles from the first to the last
+beat.
 
 .. list-table::
    :header-rows: 1
@@ -307,8 +310,15 @@ codeword beat for single-segment N = 1,024 jobs with no stall on any stream.
    * - Last payload beat to last codeword beat, N = 1,024, E up to 8,192,
        with ``gal_cons``
      - 600 cycles
-     - 401 cycles
+     - 283 cycles
    * - The same with the testbench's construction stand-in, which waits 80
        cycles before the first mask beat
      - 600 cycles
-     - 432 cycles
+     - 315 cycles
+   * - Coded bits per cycle into the write stream, E = 8,192, with
+       ``gal_cons``
+     - 32
+     - 39.3 (8,064 bits in 205 cycles)
+
+The unit synthesizes to 81,314 cells with the generic Yosys ``synth`` and
+``stat`` commands (``make cells-enc``).

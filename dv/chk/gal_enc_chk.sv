@@ -258,8 +258,11 @@ module gal_enc_chk
 
   // the masks are requested with the payload read, not after it
   mask_request_with_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(enc_dma_rd_req_valid) |-> $rose(enc_cons_req_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      enc_dma_rd_req_valid
+  ) |-> $rose(
+      enc_cons_req_valid
+  ))
   else $error("%m: payload read requested without the mask request");
 
   // codeword buffers

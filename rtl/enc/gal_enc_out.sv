@@ -500,14 +500,17 @@ module gal_enc_out
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       table_group[h] = table_row_q[EncRowW-2:LaneW];
-      table_lane[h] = {table_row_q[LaneW-1:1], 1'(h)};
-      table_pos[h] = (PosW'((h == 0) ? table_start_q : table_next) + pos_offset) & pos_mask;
-      table_live[h] = (EncRowW'({table_row_q[EncRowW-1:1], 1'(h)}) < job_q.rows);
+      table_lane[h]  = {table_row_q[LaneW-1:1], 1'(h)};
+      table_pos[h]   = (PosW'((h == 0) ? table_start_q : table_next) + pos_offset) & pos_mask;
+      table_live[h]  = (EncRowW'({table_row_q[EncRowW-1:1], 1'(h)}) < job_q.rows);
     end
     if (table_group[0] == '0) begin
       table_slot[0] = {table_pos[0][BankW-1:0], bank_taken_q[table_pos[0][BankW-1:0]]};
-      table_slot[1] = {table_pos[1][BankW-1:0], bank_taken_q[table_pos[1][BankW-1:0]]
-          || (table_pos[1][BankW-1:0] == table_pos[0][BankW-1:0])};
+      table_slot[1] = {
+        table_pos[1][BankW-1:0],
+        bank_taken_q[table_pos[1][BankW-1:0]]
+          || (table_pos[1][BankW-1:0] == table_pos[0][BankW-1:0])
+      };
     end else begin
       table_slot[0] = lane_slot_q[table_lane[0]];
       table_slot[1] = lane_slot_q[table_lane[1]];
@@ -600,7 +603,7 @@ module gal_enc_out
     for (int n = 5; n <= EncLogNMax; n++) begin
       if (job_q.n_log2 == LogNW'(n)) begin
         for (int m = 0; m < (1 << n); m++) begin
-          interleaved[m] = read_source[(int'(SubBlock[m>>(n-5)]) << (n - 5)) | (m & ((1 << (n - 5)) - 1))];
+          interleaved[m] = read_source[(int'(SubBlock[m>>(n-5)])<<(n-5))|(m&((1<<(n-5))-1))];
         end
       end
     end

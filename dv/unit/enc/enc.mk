@@ -52,3 +52,12 @@ test-enc: $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb $(ENC_CASES
 	  grep -m 10 -E "ERROR|%Error|Assertion" $$out; \
 	done; \
 	exit $$status
+
+# generic yosys cell count of the unit alone, the figure quoted in the encoder chapter
+.PHONY: cells-enc
+
+cells-enc:
+	@mkdir -p $(ENC_BUILD)/cells
+	$(YOSYS) -q -l $(ENC_BUILD)/cells/yosys.txt -p "read_slang rtl/gal_pkg.sv -F rtl/common/common.f \
+	  -F rtl/enc/enc.f --top gal_enc; synth -top gal_enc; tee -q -o $(ENC_BUILD)/cells/stat.txt stat"
+	@grep -E "^ +[0-9]+ +cells" $(ENC_BUILD)/cells/stat.txt

@@ -894,8 +894,11 @@ module gal_enc_tb;
 
     // coded bits into the write stream between the first and the last beat of the longest job
     errors_at_start = errors;
-    if (rate_id < 0 || !first_wr_cycle.exists(rate_id) || !last_wr_cycle.exists(rate_id)
-        || last_wr_cycle[rate_id] <= first_wr_cycle[rate_id]) begin
+    if (rate_id < 0 || !first_wr_cycle.exists(
+            rate_id
+        ) || !last_wr_cycle.exists(
+            rate_id
+        ) || last_wr_cycle[rate_id] <= first_wr_cycle[rate_id]) begin
       $display("ERROR enc_rate: no codeword write to time");
       errors++;
     end else begin
