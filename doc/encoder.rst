@@ -231,7 +231,8 @@ The output side holds, for every row r of the triangle, the position in y of
 the row's first cell, (R(r) + o) mod N, where o = N - E in puncturing mode
 and 0 otherwise. This folds bit selection into the position, and cell (r, c)
 is read at y position (R(r) + o + c) mod N. The table is built two rows per
-cycle when the job is handed over, together with the length of every column.
+cycle when the job is handed over. The same pass finds the last filled row
+and its number of cells, from which the length of every column follows.
 
 Each cycle takes the rest of the current column, up to 32 cells, and when
 that ends the column, up to 32 cells from the top of the next column. A cycle
@@ -244,9 +245,9 @@ The codeword is read through 16 banks of y, bank b holding the positions
 equal to b mod 16. Every row of residue l mod 32 starts on the same position
 mod 16, and rows 0 to 31 start on each residue mod 16 exactly twice, so each
 row lane is given one of the two slots of its bank when the table is built.
-The banks are turned by the column number, so slot k always reads bank
-floor(k / 2) for the current column and the next bank for the following
-column. Each slot read selects 1 of 64 bits instead of 1 of 1,024. The
+The banks are rotated by the column number modulo 16, so slot k always
+reads bank floor(k / 2) for the current column and the next bank for the
+following column. Each slot read selects 1 of 64 bits instead of 1 of 1,024. The
 sub-block interleaver is applied once in front of the banks as a fixed
 permutation for each code size.
 
