@@ -38,9 +38,9 @@ test-enc: $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb $(ENC_CASES
 	  timeout 900 $(ENC_BUILD)/$$variant/Vgal_enc_tb +seed=$$seed +cases=$(ENC_CASES) \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
 	  rc=$$?; \
-	  grep -E "^enc latency" $$out | sed "s/^/$$variant seed $$seed: /"; \
+	  grep -E "^enc (latency|rate)" $$out | sed "s/^/$$variant seed $$seed: /"; \
 	  for test in enc_grid enc_two_seg enc_wr_backpressure enc_abort enc_read_err enc_write_err enc_reset \
-	      enc_latency; do \
+	      enc_latency enc_rate; do \
 	    if [ $$rc -eq 0 ] && grep -q "^TEST $$test PASS" $$out && grep -q "^TEST enc PASS" $$out \
 	      && ! grep -q -E "Assertion failed|%Error" $$out; then \
 	      echo "TEST $$test.$$variant.$$seed PASS"; \
@@ -52,3 +52,12 @@ test-enc: $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb $(ENC_CASES
 	  grep -m 10 -E "ERROR|%Error|Assertion" $$out; \
 	done; \
 	exit $$status
+
+# generic yosys cell count of the unit alone, the figure quoted in the encoder chapter
+.PHONY: cells-enc
+
+cells-enc:
+	@mkdir -p $(ENC_BUILD)/cells
+	$(YOSYS) -q -l $(ENC_BUILD)/cells/yosys.txt -p "read_slang rtl/gal_pkg.sv -F rtl/common/common.f \
+	  -F rtl/enc/enc.f --top gal_enc; synth -top gal_enc; tee -q -o $(ENC_BUILD)/cells/stat.txt stat"
+	@grep -E "^ +[0-9]+ +cells" $(ENC_BUILD)/cells/stat.txt
