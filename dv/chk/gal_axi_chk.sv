@@ -165,8 +165,14 @@ module gal_axi_chk
   else $error("%m: arcache or arprot wrong");
 
   // quiet in reset
+  // from the first clock edge on, because the asynchronous reset has no edge to act on when
+  // rst_n is already low at time zero
+  logic quiet_in_reset_armed_q = 1'b0;
+
+  always @(posedge clk) quiet_in_reset_armed_q <= 1'b1;
+
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) quiet_in_reset_armed_q && !rst_n |->
       !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready && !m_axi_rready)
   else $error("%m: valid or ready high during reset");
 

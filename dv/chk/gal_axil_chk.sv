@@ -99,8 +99,14 @@ module gal_axil_chk
   else $error("%m: rresp %0d", s_axil_rresp);
 
   // quiet in reset
+  // from the first clock edge on, because the asynchronous reset has no edge to act on when
+  // rst_n is already low at time zero
+  logic quiet_in_reset_armed_q = 1'b0;
+
+  always @(posedge clk) quiet_in_reset_armed_q <= 1'b1;
+
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) quiet_in_reset_armed_q && !rst_n |->
       !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid)
   else $error("%m: valid or ready high during reset");
 

@@ -43,8 +43,14 @@ module gal_dma_chk
   else $error("%m: gather request out of range");
 
   // nothing accepted in reset
+  // from the first clock edge on, because the asynchronous reset has no edge to act on when
+  // rst_n is already low at time zero
+  logic ready_in_reset_armed_q = 1'b0;
+
+  always @(posedge clk) ready_in_reset_armed_q <= 1'b1;
+
   ready_in_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) ready_in_reset_armed_q && !rst_n |->
       !(|rd_req_ready) && !gather_req_ready && !(|wr_req_ready) && !(|wr_beat_ready))
   else $error("%m: ready high during reset");
 

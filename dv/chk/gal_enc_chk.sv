@@ -173,8 +173,14 @@ module gal_enc_chk
   );
 
   // nothing is taken in reset
+  // from the first clock edge on, because the asynchronous reset has no edge to act on when
+  // rst_n is already low at time zero
+  logic ready_in_reset_armed_q = 1'b0;
+
+  always @(posedge clk) ready_in_reset_armed_q <= 1'b1;
+
   ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !enc_host_job_ready && !enc_dma_rd_beat_ready
+  assert property (@(posedge clk) ready_in_reset_armed_q && !rst_n |-> !enc_host_job_ready && !enc_dma_rd_beat_ready
       && !enc_dma_wr_rsp_ready && !enc_cons_mask_ready)
   else $error("%m: ready high during reset");
 

@@ -26,10 +26,15 @@ module gal_stream_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> !$isunknown(data))
   else $error("%m: data unknown while valid");
 
-  // quiet in reset
+  // quiet in reset, from the first clock edge on because the asynchronous reset has no edge
+  // to act on when rst_n is already low at time zero
   if (CheckReset) begin : g_reset
+    logic started_q = 1'b0;
+
+    always @(posedge clk) started_q <= 1'b1;
+
     valid_in_reset :
-    assert property (@(posedge clk) !rst_n |-> !valid)
+    assert property (@(posedge clk) started_q && !rst_n |-> !valid)
     else $error("%m: valid high during reset");
   end
 
