@@ -2,7 +2,9 @@
 """Writes DECODE and ENCODE test cases for the top-level testbench.
 
 Decode line: a e list_log2 rnti_count rnti0 rnti1 rnti2 rnti3 rnti_index
-payload code, with rnti_index -1 for a frame that carries no DCI.
+payload code, with rnti_index -1 for a frame that carries no DCI. With
+--threshold-share a twelfth field is 1 for a frame that the testbench decodes
+with the abandonment threshold, otherwise 0.
 Encode line: a e_uci payload code. Bit i of a hex field is bit i of the
 vector (payload a_i, code bit i in output order).
 """
@@ -50,6 +52,7 @@ def pick_e(rng, a, mode, n_log2=None):
 
 def decode_cases(args):
     rng = np.random.default_rng(args.seed)
+    share_rng = np.random.default_rng(args.seed + 1000)
     modes = [nr_polar.REPETITION, nr_polar.PUNCTURING, nr_polar.SHORTENING]
     lines = []
     pairs = list(zip(args.pairs[0::2], args.pairs[1::2])) if args.pairs else []
@@ -90,6 +93,8 @@ def decode_cases(args):
         lines.append("%d %d %d %d %d %d %d %d %d %s %s" % (
             a, e, list_log2, rnti_count, rnti[0], rnti[1], rnti[2], rnti[3], rnti_index,
             to_hex(payload, 160), to_hex(code, DECODE_CODE_BITS)))
+        if args.threshold_share is not None:
+            lines[-1] += " %d" % int(share_rng.random() < args.threshold_share)
     return lines
 
 
@@ -147,6 +152,7 @@ def main():
     parser.add_argument("--cycle-modes", action="store_true")
     parser.add_argument("--n32", action="store_true")
     parser.add_argument("--no-dci", action="store_true")
+    parser.add_argument("--threshold-share", type=float)
     args = parser.parse_args()
 
     lines = decode_cases(args) if args.kind == "decode" else encode_cases(args)
