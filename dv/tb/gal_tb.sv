@@ -234,6 +234,7 @@ module gal_tb;
 
 `include "gal_tb_host.svh"
 `include "gal_tb_decode.svh"
+`include "gal_tb_decode_full.svh"
 `include "gal_tb_engine.svh"
 `include "gal_tb_tests.svh"
 

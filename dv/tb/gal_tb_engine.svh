@@ -80,9 +80,11 @@
 
   task automatic test_decode_3000();
     engine_start(1'b1, 4);
-    void'(load_decode_cases("decode_3000.txt"));
-    run_decode_cases(LlrAwgn, 0.6, 1.3, -1, 1'b0, 0);
+    void'(load_decode_cases_flagged("decode_3000.txt"));
+    run_decode_cases_flagged(0.6, 1.3);
     engine_finish(60_000_000);
+    cover_collect();
+    cover_report('0);
   endtask
 
   task automatic test_decode_l1();
@@ -163,13 +165,20 @@
   task automatic test_decode_latency();
     dec_case_t item;
     byte llr[EMax];
-    job_t job;
+    full_job_t entry;
+    longint unsigned result_aw;
     engine_start(1'b0, 3);
+    full_start_lists();
     void'(load_decode_cases("decode_bench.txt"));
     item = dec_cases[0];
     demap(item.code, item.e, LlrClean, 0.0, 10.0, llr);
-    submit_decode_llr(0, item, 3, llr, llr_buffer(llr, item.e, 1'b0), STATUS_OK, ExpectAny, job);
+    submit_full(0, item, 3, 0, llr, entry);
     host_drain(200_000);
+    void'(resident_time(entry, result_aw));
+    note($sformatf("decode N=512 K=64 L=8, class mask 0x%03h: %0d cycles from the last llr beat to the result write (target 1300)",
+                   ConsClassEnable, result_aw));
+    expect_true($sformatf("last llr beat to result write %0d cycles within 1300", result_aw),
+                result_aw != 0 && result_aw <= 1300);
     foreach (job_cycles_seen[i]) begin
       note($sformatf("decode N=512 K=64 L=8: %0d cycles in the completion record (target 1300 from llrs resident to verdict)",
                      job_cycles_seen[i]));

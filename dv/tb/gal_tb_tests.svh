@@ -822,6 +822,14 @@
       "encode_bus_error": test_encode_bus_error();
       "encode_latency": test_encode_latency();
       "desc_edges": test_desc_edges();
+      "decode_full_clean": test_decode_full_clean();
+      "decode_class_cover": test_decode_class_cover();
+      "decode_full_l1": test_decode_full_l1();
+      "decode_full_zero": test_decode_full_zero();
+      "decode_full_ties": test_decode_full_ties();
+      "decode_full_rep_sat": test_decode_full_rep_sat();
+      "decode_full_root": test_decode_full_root();
+      "noise_time": test_noise_time();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

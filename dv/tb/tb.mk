@@ -20,11 +20,17 @@ TB_TESTS_DECODE := decode_clean decode_awgn decode_l1 decode_n32 decode_zero_llr
 TB_TESTS_ENCODE := encode_grid encode_two_seg encode_odd_e encode_bus_error encode_latency split_4k \
 	desc_edges
 
+# decoder tests on the full node-class set
+TB_TESTS_DECODE_FULL := decode_full_clean decode_class_cover decode_full_l1 decode_full_zero \
+	decode_full_ties decode_full_rep_sat decode_full_root noise_time
+
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE)
+TB_TESTS += $(TB_TESTS_DECODE_FULL)
 
 TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decode_n32.txt \
 	decode_bench.txt decode_long.txt decode_edges.txt encode_grid.txt encode_two_seg.txt \
 	encode_odd_e.txt encode_edges.txt encode_latency.txt)
+TB_CASE_FILES += $(addprefix $(TB_CASES)/,decode_full.txt decode_cover.txt decode_noise.txt)
 
 TEST_TARGETS += test-top
 
@@ -56,7 +62,8 @@ $(TB_CASES)/decode_n32.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 
 $(TB_CASES)/decode_3000.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
-	python3 dv/py/gal_cases.py decode --count 3000 --cycle-modes --seed 14 --out $@
+	python3 dv/py/gal_cases.py decode --count 3000 --cycle-modes --seed 14 --threshold-share 0.25 \
+	  --out $@
 
 $(TB_CASES)/decode_bench.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
@@ -93,6 +100,22 @@ $(TB_CASES)/encode_latency.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
 	python3 dv/py/gal_cases.py encode --seed 20 --out $@ \
 	  --pairs 300 1024 300 2000 300 4096 359 8192 100 8192 64 1100
+
+$(TB_CASES)/decode_full.txt: dv/py/gal_cases.py dv/py/nr_polar.py
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/gal_cases.py decode --count 40 --cycle-modes --seed 31 --out $@
+
+# together these reach every class at node sizes 8, 16 and 32, and the last four are N=32 codes
+# whose root is one node
+$(TB_CASES)/decode_cover.txt: dv/py/gal_cases.py dv/py/nr_polar.py
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/gal_cases.py decode --seed 32 --out $@ \
+	  --pairs 131 275 115 388 77 129 139 512 65 256 34 128 57 512 138 386 101 289 41 149 \
+	  57 289 135 279 80 184 117 322 66 92 5 32 6 32 7 32 8 32
+
+$(TB_CASES)/decode_noise.txt: dv/py/gal_cases.py dv/py/nr_polar.py
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/gal_cases.py decode --list-log2 3 --seed 33 --out $@ --pairs 40 432 40 864 40 1728
 
 # every test prints its own TEST line; a run that ends without one is a failure
 define tb_run
