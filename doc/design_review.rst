@@ -29,7 +29,9 @@ that covers the finding, or says plainly that none exists yet.
      - Sticky flags and the early end: ``make test-crc`` (crc_flips,
        crc_rnti) and ``make test-engine``. The abandonment rule is not built,
        and ``make model-noise`` measures 87.7% against the 45% target (a
-       listed known issue).
+       listed known issue). ``make test-top`` (noise_time) measures the same
+       share on the RTL at E = 432, 864 and 1,728 and fails until the rule is
+       built.
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform

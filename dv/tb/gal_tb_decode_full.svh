@@ -52,7 +52,7 @@
   function automatic int code_n(int a, int e);
     int n_log2;
     int mode;
-    if (gal_model_code_params(a, e, n_log2, mode) <= 0) begin
+    if (gal_model_code_params(a, e, n_log2, mode) < 0) begin
       return 0;
     end
     return 1 << n_log2;
@@ -177,7 +177,7 @@
 
   // every class has a size range that holds 8, 16 and 32
   function automatic void cover_report(bit [ListSizes-1:0] required);
-    note("nodes decoded per class, node size and list size (L=1 2 4 8)");
+    note("decodes that reached each class, by node size and list size (L=1 2 4 8)");
     for (int c = 0; c < ClassCount; c++) begin
       string line = $sformatf("  %-6s", class_name(c));
       for (int s = 0; s < CoverSizes; s++) begin
