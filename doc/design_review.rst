@@ -33,7 +33,9 @@ that covers the finding, or says plainly that none exists yet.
        ``make test-crc`` (crc_abandon, crc_abandon_random) and ``make
        test-engine`` (engine_abandon, RTL and model ending on the same list
        step). ``make model-noise`` measures the noise-only decode time at
-       aggregation levels 4, 8 and 16 against the 45% target.
+       aggregation levels 4, 8 and 16 against the 45% target. ``make test-top`` (noise_time) measures the
+       same share on the RTL at E = 432, 864 and 1,728 with the default
+       threshold.
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform
