@@ -1,7 +1,7 @@
 ENGINE_BUILD := $(BUILD)/engine
 ENGINE_TESTS := directed random noisy clean zero ties roots cover abort reset bench abandon
 ENGINE_SEEDS := 1 2
-ENGINE_VFLAGS := --binary --timing --assert -j 3 -Wno-fatal -Wno-lint -Wno-style \
+ENGINE_VFLAGS := --binary --timing --assert -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_engine_tb \
   -Idv/model -CFLAGS -I$(abspath dv/model)
 ENGINE_C := dv/model/gal_model.c dv/model/gal_model_dpi.c dv/unit/engine/gal_engine_tb_dpi.c
