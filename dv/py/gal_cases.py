@@ -74,8 +74,12 @@ def decode_cases(args):
             if e is None:
                 continue
         list_log2 = args.list_log2 if args.list_log2 is not None else index % 4
-        rnti_count = int(rng.integers(1, 5))
-        rnti = [int(x) for x in rng.integers(0, 65536, 4)]
+        if args.rnti:
+            rnti_count = len(args.rnti)
+            rnti = list(args.rnti) + [0] * (4 - rnti_count)
+        else:
+            rnti_count = int(rng.integers(1, 5))
+            rnti = [int(x) for x in rng.integers(0, 65536, 4)]
         for slot in range(rnti_count, 4):
             rnti[slot] = 0
         if args.no_dci:
@@ -147,6 +151,7 @@ def main():
     parser.add_argument("--cycle-modes", action="store_true")
     parser.add_argument("--n32", action="store_true")
     parser.add_argument("--no-dci", action="store_true")
+    parser.add_argument("--rnti", type=int, nargs="*", help="fixed RNTI list, one to four")
     args = parser.parse_args()
 
     lines = decode_cases(args) if args.kind == "decode" else encode_cases(args)
