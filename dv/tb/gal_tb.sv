@@ -235,6 +235,8 @@ module gal_tb;
 `include "gal_tb_host.svh"
 `include "gal_tb_decode.svh"
 `include "gal_tb_engine.svh"
+`include "gal_tb_demap.svh"
+`include "gal_tb_search.svh"
 `include "gal_tb_tests.svh"
 
   // watchdog

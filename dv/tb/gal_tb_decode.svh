@@ -256,6 +256,7 @@
     case (job.kind)
       JobDecode: check_decode(job, record);
       JobEncode: check_encode(job, record);
+      JobSearch: check_search(job, record);
       default: ;
     endcase
   endtask

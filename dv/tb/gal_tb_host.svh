@@ -222,6 +222,7 @@
   localparam int JobPlain = 0;
   localparam int JobDecode = 1;
   localparam int JobEncode = 2;
+  localparam int JobSearch = 3;
 
   job_t job_table[int];
   gal_cpl_t cpl_seen[$];

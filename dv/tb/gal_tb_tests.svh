@@ -789,6 +789,13 @@
 
   task automatic run_test(string name);
     case (name)
+      "search_bench": test_search_bench();
+      "search_random": test_search_random();
+      "search_two_sizes": test_search_two_sizes();
+      "search_nested": test_search_nested();
+      "search_abort": test_search_abort();
+      "search_reset": test_search_reset();
+      "mixed_rings": test_mixed_rings();
       "reg_access": test_reg_access();
       "reset_first_access": test_reset_first_access();
       "bad_desc": test_bad_desc();

@@ -20,11 +20,17 @@ TB_TESTS_DECODE := decode_clean decode_awgn decode_l1 decode_n32 decode_zero_llr
 TB_TESTS_ENCODE := encode_grid encode_two_seg encode_odd_e encode_bus_error encode_latency split_4k \
 	desc_edges
 
+# blind search tests
+TB_TESTS_SEARCH := search_bench search_random search_two_sizes search_nested search_abort \
+	search_reset mixed_rings
+
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE)
+TB_TESTS += $(TB_TESTS_SEARCH)
 
 TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decode_n32.txt \
 	decode_bench.txt decode_long.txt decode_edges.txt encode_grid.txt encode_two_seg.txt \
 	encode_odd_e.txt encode_edges.txt encode_latency.txt)
+TB_CASE_FILES += $(TB_CASES)/search_dci.txt $(TB_CASES)/search_bench.txt
 
 TEST_TARGETS += test-top
 
@@ -93,6 +99,20 @@ $(TB_CASES)/encode_latency.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
 	python3 dv/py/gal_cases.py encode --seed 20 --out $@ \
 	  --pairs 300 1024 300 2000 300 4096 359 8192 100 8192 64 1100
+
+# planted dci codewords, four fixed rntis, every level and a range of sizes
+SEARCH_SIZES := 8 20 40 41 57 70 84
+SEARCH_PAIRS := $(foreach a,$(SEARCH_SIZES),$(a) 108) \
+	$(foreach e,216 432 864 1728,$(foreach a,$(SEARCH_SIZES) 100 140,$(a) $(e)))
+$(TB_CASES)/search_dci.txt: dv/py/gal_cases.py dv/py/nr_polar.py
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/gal_cases.py decode --seed 31 --out $@ --rnti 17921 65535 4660 40000 \
+	  --pairs $(SEARCH_PAIRS) $(SEARCH_PAIRS)
+
+$(TB_CASES)/search_bench.txt: dv/py/gal_cases.py dv/py/nr_polar.py
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/gal_cases.py decode --seed 32 --out $@ --rnti 17921 65535 \
+	  --pairs 40 1728 40 864 40 432 40 432
 
 # every test prints its own TEST line; a run that ends without one is a failure
 define tb_run
