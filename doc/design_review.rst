@@ -33,9 +33,10 @@ that covers the finding, or says plainly that none exists yet.
        ``make test-crc`` (crc_abandon, crc_abandon_random) and ``make
        test-engine`` (engine_abandon, RTL and model ending on the same list
        step). ``make model-noise`` measures the noise-only decode time at
-       aggregation levels 4, 8 and 16 against the 45% target. ``make test-top`` (noise_time) measures the
+       aggregation levels 4, 8 and 16 against the 45% target.
+       ``make test-top`` (noise_time) measures the
        same share on the RTL at E = 432, 864 and 1,728 with the default
-       threshold.
+       threshold, 58.2% at worst, and fails (a listed known issue).
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform
@@ -67,7 +68,8 @@ that covers the finding, or says plainly that none exists yet.
      - medium
      - Compare absolute metrics, ties to the first size.
      - ``make test-srch`` with a stand-in engine (best of two sizes, with
-       ties). No top-level SEARCH test exists yet.
+       ties) and ``make test-top`` (search_two_sizes: one CCE set under two
+       sizes with a single hit, checked against the search reference).
    * - DR6
      - Sizes 40 and 100 with an AL1 candidate give K=124 > E=108, for which no
        frozen set exists. Candidates with a bad aggregation level or past the
@@ -86,7 +88,9 @@ that covers the finding, or says plainly that none exists yet.
        free at every job boundary.
      - ``make test-top`` (decode_abort at five phases, each followed by
        decodes that must complete, and decode_bus_error) and ``make
-       test-srch`` with the pairs-free assertion of gal_srch_chk.
+       test-srch`` with the pairs-free assertion of gal_srch_chk, and
+       ``make test-top`` (search_abort at five phases of a SEARCH job, each
+       followed by a clean search with no stale hit).
    * - DR8
      - Candidates AL8 and AL16 at CCE 0 with the DCI sent at AL16. Both are
        N=512 repetition codes and both pass, so one DCI is reported twice.
@@ -94,7 +98,8 @@ that covers the finding, or says plainly that none exists yet.
      - A hit whose start CCE, size and RNTI equal those of a hit already
        written is dropped.
      - ``make test-srch`` with a stand-in engine (duplicate and nested
-       candidates). No top-level SEARCH test exists yet.
+       candidates) and ``make test-top`` (search_nested: AL8 and AL16 at CCE
+       0 with the DCI at AL16 gives exactly one hit).
    * - DR9
      - A 3-cycle list-step loop crossing gal_node, gal_sort and gal_tree cannot
        close at 600 MHz with an 8-of-32 selection.
@@ -115,7 +120,8 @@ that covers the finding, or says plainly that none exists yet.
        benchmark's memory latency.
      - ``make test-cons`` fails any build over 600 cycles (168 for the
        benchmark code) and ``make test-rrec`` measures 112 cycles for an
-       AL16 fill. The 40-hypothesis search is not measured yet.
+       AL16 fill. ``make test-top`` (search_bench) measures the 40-hypothesis
+       search at 13,471 cycles against 36,000.
    * - DR11
      - The whole design is far past what the layout flow routes in one run.
      - medium
@@ -123,8 +129,10 @@ that covers the finding, or says plainly that none exists yet.
        reduced sizes past 40,000 cells and gal_sort at full size.
      - Not run to completion yet. The whole-design ``make synth`` was stopped
        by the system at 7.9 GB of memory, before technology mapping. gal_host,
-       gal_srch, gal_sort and gal_rrec are timed alone with ``make synth
-       SYNTH_TOP=<module>``.
+       gal_srch, gal_sort, gal_rrec and gal_crc are timed alone with ``make
+       synth SYNTH_TOP=<module>``. ``make pnr UNIT=gal_sort`` reached global
+       routing at +223 ps of setup slack and was stopped in detailed
+       routing.
    * - SR1
      - One abandonment threshold serves AL4 and AL16 hypotheses, but metrics
        scale with the combined LLR magnitudes, so a threshold that stops AL4
@@ -137,7 +145,8 @@ that covers the finding, or says plainly that none exists yet.
        the LLR magnitudes, so one threshold serves every level.
      - ``make model-bler`` at levels 4, 8 and 16 with the default threshold,
        counting missed detections, and ``make model-noise`` at the same
-       levels.
+       levels. ``make test-top`` (noise_time) measures the RTL at E = 432,
+       864 and 1,728 and fails on the 45% target (a listed known issue).
    * - SR2
      - ENCODE with A=200 and E_UCI=100 (or A=19 and E_UCI=26) passes a check
        that limits only A and the largest E, so construction is asked for
