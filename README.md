@@ -95,7 +95,7 @@ make lint test elab mutants
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each applied to a copy and run against its test |
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
-| `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, a quarter of them with the default abandonment threshold |
+| `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold |
 | `synth [SYNTH_TOP=<module>]` | synthesis and pre-placement timing at the slow corner of the whole design or of one unit, with slack, cells and area per unit |
 | `pnr UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc` |
 | `cells-enc` | the cell count of gal_enc from a generic Yosys synthesis |
@@ -121,7 +121,7 @@ those from TS 38.212 in `dv/py/model_nr.py`, `dv/py/nr_polar.py` and
 | decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 384 cycles (45 list steps) | `test-engine` |
 | the same decode at the top level | at most 1,300 cycles from LLRs resident | 471 cycles from the last LLR beat to the result write, 522 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 cycles, 4.5 to 4.9 on average for SPC, TYPE3 and TYPE4 steps | `test-engine` |
-| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | RESULT_3000 | `test-top-3000` |
+| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,112 hits), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 27 cells at every L | `test-top` (decode_class_cover), `test-engine` (cover) |
 | blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16), threshold 0 | at most 36,000 cycles | 13,471 cycles with memory latency 1 and no backpressure, 13,421 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data | `test-top` (search_bench) |
 | noise-only mean decode time, model, default threshold, levels 4, 8 and 16 | at most 45% of a full decode | 40.1%, 35.7% and 35.6% | `model-noise MODEL_NOISE_FRAMES=20000` |
