@@ -42,7 +42,8 @@ module gal_enc_chk
     input logic release_valid,
     input logic release_buffer,
     input logic read_valid,
-    input logic read_buffer
+    input logic read_buffer,
+    input logic [3:0] out_stage_valid
 );
 
   localparam int unsigned CountW = 16;
@@ -301,5 +302,14 @@ module gal_enc_chk
   release_only_full :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> full_q[release_buffer])
   else $error("%m: release of buffer %0d that is not full", release_buffer);
+
+  // output stages empty in reset, from the first clock edge on
+  logic stages_armed_q = 1'b0;
+
+  always @(posedge clk) stages_armed_q <= 1'b1;
+
+  out_stages_reset :
+  assert property (@(posedge clk) stages_armed_q && !rst_n |-> (out_stage_valid == '0))
+  else $error("%m: output stage valid in reset (%b)", out_stage_valid);
 
 endmodule
