@@ -128,7 +128,9 @@ that covers the finding, or says plainly that none exists yet.
      - make synth times the full design, make pnr runs unit by unit, with
        reduced sizes past 40,000 cells and gal_sort at full size.
      - Not run to completion yet. The whole-design ``make synth`` was stopped
-       by the system at 7.9 GB of memory, before technology mapping. gal_host,
+       by the system at 7.9 GB of memory, before technology mapping, and a
+       later run was stopped after an hour in Yosys's generic optimization.
+       gal_host,
        gal_srch, gal_sort, gal_rrec and gal_crc are timed alone with ``make
        synth SYNTH_TOP=<module>``. ``make pnr UNIT=gal_sort`` reached global
        routing at +223 ps of setup slack and was stopped in detailed

@@ -100,6 +100,12 @@ make lint test elab mutants
 | `pnr UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc` |
 | `cells-enc` | the cell count of gal_enc from a generic Yosys synthesis |
 
+A clean `.ci/run` on 8 cores took 32 minutes: lint 75 s, test 1,273 s,
+elab 188 s and mutants 378 s, with other builds on the machine during the
+first half of the test stage. That run ended on mutant M32, which the
+checker property `out_stages_reset` of `gal_enc_chk` now kills. The rows of
+gal_enc were run again after that change, and the whole `.ci/run` was not.
+
 Builds, test targets and mutant rows use every core (`JOBS`, default
 `nproc`). The top-level testbench is built once and shared by every
 top-level target. Its test code is one process of about 270,000 lines of
@@ -160,10 +166,12 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   The abandonment rule does not reject these hits. A per-hit reliability
   metric is planned work.
 - `make synth` of the whole design has not completed. One run stopped on the
-  flow's memory-size check for the constant tables (fixed in `syn/config.mk`)
-  and one was killed for lack of memory at 7.9 GB before technology mapping,
-  so the list-step loop through gal_node, gal_sort and gal_tree, and gal_tree,
-  gal_node, gal_cons, gal_dma and gal_enc, have no timing figure.
+  flow's memory-size check for the constant tables (fixed in
+  `syn/config.mk`), one was killed for lack of memory at 7.9 GB before
+  technology mapping, and a third was stopped after an hour, still in
+  Yosys's generic optimization, to leave the machine to the CI run. The
+  list-step loop and the units not timed alone (gal_tree, gal_node,
+  gal_cons, gal_dma and gal_enc) therefore have no timing figure.
 - gal_crc (91,479 cells before the abandonment rule added its multipliers),
   gal_rrec (117,994) and gal_enc (81,314) are past the 40,000-cell single
   layout run, and none has a reduced-size layout config. gal_crc copies the
@@ -179,12 +187,13 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   gal_dma_rd's bookkeeping block.
 - The one-read-one-write RAM checker is compiled by the top-level, gal_dma
   and RAM testbenches, not by gal_cons's own testbench.
-- Mutants: M10 left the table because the encoder's banked read removed its
-  line, and M32 replaced it. M05, M06, M09 and M15 survive and are proved
-  equivalent by `make mutants-eqy`, which is not part of CI. M09's line moved
-  when gal_crc gained the abandonment rule, and its proof was not run again.
-  M13 (a reset value that every list fetch overwrites before it is read) and
-  M19 (gal_tree's drain-state busy term, which only matters for an f/g
-  operation left by an abort) are waived without a proof.
+- Mutants: 24 of the 30 rows are killed by their tests. M05, M06, M09 and
+  M15 survive and are proved equivalent by `make mutants-eqy`, which is not
+  part of CI. M09's line moved when gal_crc gained the abandonment rule, and
+  its proof was not run again. M13 (a reset value that every list fetch
+  overwrites before it is read) and M19 (gal_tree's drain-state busy term,
+  which only matters for an f/g operation left by an abort) are waived
+  without a proof. M10 left the table because the encoder's banked read
+  removed its line, and M32 replaced it.
 - No coverage or formal targets run in CI yet. gal_srch has a bounded proof
   at depth 24 (`make formal-srch`) that is not part of CI.
