@@ -100,11 +100,8 @@ make lint test elab mutants
 | `pnr UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc` |
 | `cells-enc` | the cell count of gal_enc from a generic Yosys synthesis |
 
-A clean `.ci/run` on 8 cores took 32 minutes: lint 75 s, test 1,273 s,
-elab 188 s and mutants 378 s, with other builds on the machine during the
-first half of the test stage. That run ended on mutant M32, which the
-checker property `out_stages_reset` of `gal_enc_chk` now kills. The rows of
-gal_enc were run again after that change, and the whole `.ci/run` was not.
+A clean `.ci/run` on 8 cores took 27 minutes: lint 65 s, test 903 s,
+elab 222 s and mutants 431 s.
 
 Builds, test targets and mutant rows use every core (`JOBS`, default
 `nproc`). The top-level testbench is built once and shared by every
