@@ -304,12 +304,8 @@ module gal_enc_chk
   else $error("%m: release of buffer %0d that is not full", release_buffer);
 
   // output stages empty in reset, from the first clock edge on
-  logic stages_armed_q = 1'b0;
-
-  always @(posedge clk) stages_armed_q <= 1'b1;
-
   out_stages_reset :
-  assert property (@(posedge clk) stages_armed_q && !rst_n |-> (out_stage_valid == '0))
+  assert property (@(posedge clk) ready_in_reset_armed_q && !rst_n |-> (out_stage_valid == '0))
   else $error("%m: output stage valid in reset (%b)", out_stage_valid);
 
 endmodule
