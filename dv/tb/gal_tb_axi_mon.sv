@@ -115,8 +115,14 @@ module gal_tb_axi_mon
   end
 
   // quiet ports in reset
+  // from the second clock edge on, because a flop whose reset is already low at time zero gets
+  // no falling edge and takes its reset value only at the first clock edge
+  logic quiet_armed_q = 1'b0;
+
+  always @(posedge clk) quiet_armed_q <= 1'b1;
+
   always @(posedge clk) begin
-    if (!rst_n && (awvalid || wvalid || arvalid)) begin
+    if (quiet_armed_q && !rst_n && (awvalid || wvalid || arvalid)) begin
       protocol_errors++;
       fail("axi manager valid asserted in reset");
     end

@@ -31,6 +31,12 @@
   logic [1:0] lite_b_hold_q;
   logic [33:0] lite_r_hold_q;
 
+  // quiet ports are checked from the second clock edge on, because a flop whose reset is already
+  // low at time zero gets no falling edge and takes its reset value only at the first clock edge
+  logic lite_quiet_armed_q = 1'b0;
+
+  always @(posedge clk) lite_quiet_armed_q <= 1'b1;
+
   always @(posedge clk) begin
     lite_aw_fire <= s_axil_awvalid && s_axil_awready;
     lite_w_fire  <= s_axil_wvalid && s_axil_wready;
@@ -52,8 +58,8 @@
     lite_r_wait_q <= rst_n && s_axil_rvalid && !s_axil_rready;
     lite_b_hold_q <= s_axil_bresp;
     lite_r_hold_q <= {s_axil_rresp, s_axil_rdata};
-    if (!rst_n && (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid ||
-                   s_axil_rvalid)) begin
+    if (lite_quiet_armed_q && !rst_n && (s_axil_awready || s_axil_wready || s_axil_arready ||
+                                         s_axil_bvalid || s_axil_rvalid)) begin
       fail("axi-lite ready or valid asserted in reset");
     end
   end
