@@ -653,8 +653,9 @@ decode passes the CRC, and nothing otherwise.
 
 A candidate reports at most one hit. When both payload sizes of a candidate
 pass, the hit with the lower absolute metric is kept, ties going to the size
-in a_len. A hit whose start CCE, payload size and RNTI equal those of a hit
-already written is dropped.
+in a_len. The kept hit is then dropped if its start CCE, payload size and
+RNTI equal those of a hit already written, and the candidate reports no hit
+even when its other size passed.
 
 Completion ring
 ---------------
