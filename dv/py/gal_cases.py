@@ -5,6 +5,8 @@ Decode line: a e list_log2 rnti_count rnti0 rnti1 rnti2 rnti3 rnti_index
 payload code, with rnti_index -1 for a frame that carries no DCI. With
 --threshold-share a twelfth field is 1 for a frame that the testbench decodes
 with the abandonment threshold, otherwise 0.
+Twin lines come in pairs of the decode format, one codeword that passes the
+CRC at both payload sizes of the pair, each line under its own RNTI.
 Encode line: a e_uci payload code. Bit i of a hex field is bit i of the
 vector (payload a_i, code bit i in output order).
 """
@@ -102,6 +104,81 @@ def decode_cases(args):
     return lines
 
 
+def gf2_solve(matrix, rhs, rng):
+    """A random solution of matrix x = rhs over GF(2), or None."""
+    m = matrix.copy() & 1
+    b = rhs.copy() & 1
+    rows, cols = m.shape
+    pivots = []
+    row = 0
+    for col in range(cols):
+        if row == rows:
+            break
+        nonzero = np.nonzero(m[row:, col])[0]
+        if len(nonzero) == 0:
+            continue
+        pick = row + nonzero[0]
+        m[[row, pick]] = m[[pick, row]]
+        b[[row, pick]] = b[[pick, row]]
+        for other in np.nonzero(m[:, col])[0]:
+            if other != row:
+                m[other] ^= m[row]
+                b[other] ^= b[row]
+        pivots.append(col)
+        row += 1
+    if b[row:].any():
+        return None
+    x = np.zeros(cols, dtype=np.uint8)
+    free = [c for c in range(cols) if c not in pivots]
+    x[free] = rng.integers(0, 2, len(free))
+    for index, col in enumerate(pivots):
+        x[col] = b[index] ^ (int(np.dot(m[index, free], x[free])) & 1)
+    return x
+
+
+def dci_affine(a, rnti, e):
+    """Codeword of payload p as x0 + M p over GF(2)."""
+    x0 = nr_polar.dci_encode(np.zeros(a, dtype=np.uint8), rnti, e).astype(np.uint8)
+    columns = []
+    for i in range(a):
+        unit = np.zeros(a, dtype=np.uint8)
+        unit[i] = 1
+        columns.append(nr_polar.dci_encode(unit, rnti, e).astype(np.uint8) ^ x0)
+    return x0, np.array(columns, dtype=np.uint8).T
+
+
+def twin_cases(args):
+    """With one mother code for both sizes, the smaller code is a subcode of the larger one,
+    so a payload of each size can be chosen whose codewords are the same."""
+    rng = np.random.default_rng(args.seed)
+    rnti = list(args.rnti) + [0] * (4 - len(args.rnti))
+    rnti_count = len(args.rnti)
+    lines = []
+    for first, second in zip(args.pairs[0::2], args.pairs[1::2]):
+        if nr_polar.dci_code(first, args.e)[0] != nr_polar.dci_code(second, args.e)[0]:
+            raise SystemExit("sizes %d and %d have different mother codes at E=%d"
+                             % (first, second, args.e))
+        x0_first, m_first = dci_affine(first, rnti[0], args.e)
+        x0_second, m_second = dci_affine(second, rnti[rnti_count - 1], args.e)
+        for _ in range(100):
+            x = gf2_solve(np.concatenate([m_first, m_second], axis=1), x0_first ^ x0_second, rng)
+            if x is None:
+                raise SystemExit("no common codeword for sizes %d and %d" % (first, second))
+            if x[:first].any() and x[first:].any():
+                break
+        payloads = (x[:first], x[first:])
+        code = nr_polar.dci_encode(payloads[0], rnti[0], args.e)
+        if not np.array_equal(code, nr_polar.dci_encode(payloads[1], rnti[rnti_count - 1],
+                                                        args.e)):
+            raise SystemExit("codewords of sizes %d and %d differ" % (first, second))
+        for size, payload, index in ((first, payloads[0], 0),
+                                     (second, payloads[1], rnti_count - 1)):
+            lines.append("%d %d %d %d %d %d %d %d %d %s %s" % (
+                size, args.e, 3, rnti_count, rnti[0], rnti[1], rnti[2], rnti[3], index,
+                to_hex(payload, 160), to_hex(code, DECODE_CODE_BITS)))
+    return lines
+
+
 def encode_grid(rng, count):
     """(A, E_UCI) pairs that reach every construction and rate-matching branch."""
     fixed = [
@@ -142,7 +219,7 @@ def encode_cases(args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=["decode", "encode"])
+    parser.add_argument("kind", choices=["decode", "encode", "twin"])
     parser.add_argument("--count", type=int, default=20)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="-")
@@ -160,7 +237,12 @@ def main():
     parser.add_argument("--rnti", type=int, nargs="*", help="fixed RNTI list, one to four")
     args = parser.parse_args()
 
-    lines = decode_cases(args) if args.kind == "decode" else encode_cases(args)
+    if args.kind == "decode":
+        lines = decode_cases(args)
+    elif args.kind == "twin":
+        lines = twin_cases(args)
+    else:
+        lines = encode_cases(args)
     text = "\n".join(lines) + "\n"
     if args.out == "-":
         sys.stdout.write(text)
