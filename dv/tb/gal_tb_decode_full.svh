@@ -412,6 +412,52 @@
     engine_finish(1_000_000);
   endtask
 
+  // hypothesis decode times, probed through hierarchical references into gal_top because the
+  // front end's filled handshake and the verdict handshake are not on its ports
+  typedef struct {
+    int tag;
+    longint unsigned filled_cycle;
+    longint unsigned verdict_cycle;
+    bit hit;
+  } hyp_time_t;
+
+  longint unsigned hyp_filled_cycle[int];
+  hyp_time_t hyp_times[$];
+  hyp_time_t hyp_probe;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hyp_filled_cycle.delete();
+    end else begin
+      if (u_dut.rrec_srch_filled_valid && u_dut.srch_rrec_filled_ready) begin
+        hyp_filled_cycle[int'(u_dut.rrec_srch_filled.tag)] = cycle;
+      end
+      if (u_dut.crc_srch_verdict_valid && u_dut.srch_crc_verdict_ready) begin
+        hyp_probe.tag = int'(u_dut.crc_srch_verdict.tag);
+        hyp_probe.filled_cycle = hyp_filled_cycle.exists(hyp_probe.tag) ?
+            hyp_filled_cycle[hyp_probe.tag] : 0;
+        hyp_probe.verdict_cycle = cycle;
+        hyp_probe.hit = u_dut.crc_srch_verdict.hit;
+        hyp_times.push_back(hyp_probe);
+        hyp_filled_cycle.delete(hyp_probe.tag);
+      end
+    end
+  end
+
+  // llrs resident to verdict of the one hypothesis decoded since hyp_times held first entries
+  function automatic longint unsigned verdict_time(int first, string who);
+    if (hyp_times.size() != first + 1) begin
+      fail($sformatf("%s: %0d verdicts seen, one expected", who, hyp_times.size() - first));
+      return 0;
+    end
+    if (hyp_times[first].filled_cycle == 0) begin
+      fail($sformatf("%s: verdict for tag %0d without a filled handshake", who,
+                     hyp_times[first].tag));
+      return 0;
+    end
+    return hyp_times[first].verdict_cycle - hyp_times[first].filled_cycle;
+  endfunction
+
   // decode time of one job alone, from the last llr beat to its completion write
   function automatic longint unsigned resident_time(full_job_t entry, output longint unsigned
                                                     result_aw);
@@ -446,25 +492,30 @@
     return cpl_aw - last_beat;
   endfunction
 
-  // noise-only decodes against full decodes of the same codes, one job at a time
+  // noise-only decodes against full decodes of the same codes at the same threshold, one job at
+  // a time
   task automatic test_noise_time();
     int threshold = plusarg_threshold();
     int e_list[3] = '{432, 864, 1728};
     int noise_frames = 24;
     int full_frames = 4;
-    watchdog_raise(3_000_000);
+    void'($value$plusargs("NOISE_FRAMES=%d", noise_frames));
+    watchdog_raise(longint'(full_frames + noise_frames) * 3 * 40_000 + 1_000_000);
     engine_start(1'b0, 3);
     full_start_lists();
     void'(load_decode_cases("decode_noise.txt"));
-    note($sformatf("abandonment threshold %0d", threshold));
+    note($sformatf("abandonment threshold 0x%04h, %0d full and %0d noise frames per level",
+                   threshold, full_frames, noise_frames));
     foreach (e_list[k]) begin
       real noise_sum = 0.0;
       real full_sum = 0.0;
       real record_noise = 0.0;
       real record_full = 0.0;
       real decided_sum = 0.0;
+      longint unsigned noise_max = 0;
       int flagged = 0;
       int abandoned = 0;
+      int false_hits = 0;
       int noise_seen = 0;
       int full_seen = 0;
       int case_index = -1;
@@ -481,32 +532,36 @@
         full_job_t entry;
         byte llr[EMax];
         bit noise = f >= full_frames;
-        longint unsigned result_aw;
         longint unsigned time_seen;
+        int first = hyp_times.size();
         int at;
         if (noise) begin
           for (int i = 0; i < EMax; i++) llr[i] = (i < item.e) ? llr_quantize(6.0 * gauss()) : 0;
         end else begin
           demap(item.code, item.e, LlrClean, 0.0, 10.0, llr);
         end
-        submit_full(0, item, 3, noise ? threshold : 0, llr, entry);
+        submit_full(0, item, 3, threshold, llr, entry);
         host_drain(100_000);
-        time_seen = resident_time(entry, result_aw);
+        time_seen = verdict_time(first, $sformatf("e=%0d frame %0d", item.e, f));
         at = cpl_find(entry.job.tag);
-        if (at < 0) continue;
+        if (at < 0 || time_seen == 0) continue;
         if (noise) begin
           noise_seen++;
           noise_sum += real'(time_seen);
+          if (time_seen > noise_max) noise_max = time_seen;
           record_noise += real'(cpl_seen[at].cycles);
           decided_sum += real'(entry.decided) / real'(entry.n);
           if (entry.early_end == 1) flagged++;
           if (entry.early_end == 2) abandoned++;
+          if (cpl_seen[at].hit_count != 0) false_hits++;
         end else begin
           full_seen++;
           full_sum += real'(time_seen);
           record_full += real'(cpl_seen[at].cycles);
           expect_equal($sformatf("full decode e=%0d runs to the end in the model", item.e),
                        entry.early_end, 0);
+          expect_equal($sformatf("full decode e=%0d gives its hit", item.e),
+                       cpl_seen[at].hit_count, 1);
         end
 
         // an early end of the model must shorten the rtl's decode too
@@ -517,6 +572,7 @@
                       real'(time_seen) < full_sum / real'(full_seen));
         end
       end
+      expect_equal($sformatf("noise frames at e=%0d that give a hit", item.e), false_hits, 0);
       if (noise_seen == 0 || full_seen == 0) begin
         fail($sformatf("e=%0d: no finished job to measure", item.e));
         continue;
@@ -524,9 +580,11 @@
       begin
         real share = 100.0 * (noise_sum / noise_seen) / (full_sum / full_seen);
         real record_share = 100.0 * (record_noise / noise_seen) / (record_full / full_seen);
-        note($sformatf("noise time a=40 e=%0d L=8: %0.1f%% of a full decode (%0.1f / %0.1f cycles from llrs resident to completion write), %0.1f%% by completion record cycles",
-                       item.e, share, noise_sum / noise_seen, full_sum / full_seen,
-                       record_share));
+        note($sformatf("noise time a=40 e=%0d L=8: %0.1f%% of a full decode, llrs resident to verdict (noise mean %0.1f, max %0d, full mean %0.1f cycles, %0d noise frames)",
+                       item.e, share, noise_sum / noise_seen, noise_max, full_sum / full_seen,
+                       noise_seen));
+        note($sformatf("  completion record cycles: %0.1f%% (noise mean %0.1f, full mean %0.1f)",
+                       record_share, record_noise / noise_seen, record_full / full_seen));
         note($sformatf("  model: %0d of %0d frames ended by flags, %0d abandoned, mean %0.1f%% of positions decided",
                        flagged, noise_seen, abandoned, 100.0 * decided_sum / noise_seen));
         expect_true($sformatf("noise time e=%0d %0.1f%% within %0d%%", item.e, share,

@@ -167,21 +167,27 @@
     byte llr[EMax];
     full_job_t entry;
     longint unsigned result_aw;
+    longint unsigned resident;
+    int first;
     engine_start(1'b0, 3);
     full_start_lists();
     void'(load_decode_cases("decode_bench.txt"));
     item = dec_cases[0];
     demap(item.code, item.e, LlrClean, 0.0, 10.0, llr);
+    first = hyp_times.size();
     submit_full(0, item, 3, 0, llr, entry);
     host_drain(200_000);
+    resident = verdict_time(first, "decode N=512 K=64 L=8");
     void'(resident_time(entry, result_aw));
-    note($sformatf("decode N=512 K=64 L=8, class mask 0x%03h: %0d cycles from the last llr beat to the result write (target 1300)",
-                   ConsClassEnable, result_aw));
+    note($sformatf("decode N=512 K=64 L=8, class mask 0x%03h: %0d cycles from llrs resident to the verdict (target 1300)",
+                   ConsClassEnable, resident));
+    expect_true($sformatf("llrs resident to verdict %0d cycles within 1300", resident),
+                resident != 0 && resident <= 1300);
+    note($sformatf("  %0d cycles from the last llr beat to the result write", result_aw));
     expect_true($sformatf("last llr beat to result write %0d cycles within 1300", result_aw),
                 result_aw != 0 && result_aw <= 1300);
     foreach (job_cycles_seen[i]) begin
-      note($sformatf("decode N=512 K=64 L=8: %0d cycles in the completion record (target 1300 from llrs resident to verdict)",
-                     job_cycles_seen[i]));
+      note($sformatf("  %0d cycles in the completion record, from dispatch", job_cycles_seen[i]));
       expect_true($sformatf("completion cycles %0d within 1300", job_cycles_seen[i]),
                   job_cycles_seen[i] <= 1300);
     end
