@@ -13,12 +13,14 @@
     int list_log2;
     int rnti_count;
     logic [RntiMax-1:0][RntiW-1:0] rnti;
+    int threshold;
   } srch_param_t;
 
   // expected outcome per job, keyed by the job's case index
   gal_hit_t srch_hits[int][$];
   int srch_status[int];
   int srch_cand_count[int];
+  int srch_threshold[int];
   longint unsigned srch_cycles[int];
   int unsigned srch_decodes;
 
@@ -51,7 +53,24 @@
         agg_level == 16;
   endfunction
 
-  // reference: hits of a search from the model's verdict on each hypothesis
+  // model verdict on one hypothesis of a search
+  function automatic dec_expect_t srch_verdict(region_t region, cand_t cand, int a,
+                                               srch_param_t param);
+    byte llr[EMax];
+    dec_case_t item;
+    int decided;
+    int early_end;
+    region_llrs(region, cand.start, cand.agg_level, llr);
+    item.a = a;
+    item.e = CceLlrs * cand.agg_level;
+    item.rnti_count = param.rnti_count;
+    item.rnti = param.rnti;
+    srch_decodes++;
+    return model_run(item, param.list_log2, param.threshold, llr, decided, early_end);
+  endfunction
+
+  // reference: hits of a search from the model's verdict on each hypothesis. The size is chosen
+  // first, and a chosen hit that repeats a written one leaves the candidate without a hit.
   function automatic int srch_reference(region_t region, cand_t cands[$], srch_param_t param,
                                         ref gal_hit_t hits[$]);
     int sizes[$];
@@ -74,19 +93,11 @@
       bit repeated = 1'b0;
       foreach (sizes[s]) begin
         int key = (cands[c].start * 32 + cands[c].agg_level) * 256 + sizes[s];
-        dec_case_t item;
         if (sizes[s] + DciCrcW > e) continue;
 
         // a repeated hypothesis is decoded once
         if (!verdicts.exists(key)) begin
-          byte llr[EMax];
-          region_llrs(region, cands[c].start, cands[c].agg_level, llr);
-          item.a = sizes[s];
-          item.e = e;
-          item.rnti_count = param.rnti_count;
-          item.rnti = param.rnti;
-          verdicts[key] = model_expect(item, param.list_log2, llr);
-          srch_decodes++;
+          verdicts[key] = srch_verdict(region, cands[c], sizes[s], param);
         end
         if (verdicts[key].hit && (!found || verdicts[key].abs_metric < best.abs_metric)) begin
           best  = verdicts[key];
@@ -130,10 +141,16 @@
 
   task automatic submit_search(input int ring, input region_t region, input cand_t cands[$],
                                input srch_param_t param, output job_t job);
+    submit_search_list(ring, region, cands, param, cand_list_store(cands), job);
+  endtask
+
+  task automatic submit_search_list(input int ring, input region_t region, input cand_t cands[$],
+                                    input srch_param_t param, input addr_t cand_addr,
+                                    output job_t job);
     int index = expect_next++;
     int status;
     int bytes = cands.size() * HitBytes;
-    addr_t cand_addr = cand_list_store(cands);
+    gal_desc_t desc;
     addr_t dst = alloc(bytes + SearchSlack, HitBytes);
     gal_hit_t hits[$];
     mem_fill(dst, bytes + SearchSlack, Poison);
@@ -141,10 +158,11 @@
     srch_hits[index] = hits;
     srch_status[index] = status;
     srch_cand_count[index] = cands.size();
-    host_submit(ring, desc_search(param.a, param.size1, param.list_log2, param.rnti_count,
-                                  param.rnti, region.base, region.cce_count, cand_addr,
-                                  cands.size(), dst), status, ExpectAny, hits.size(), JobSearch,
-                index, 1'b1, job);
+    srch_threshold[index] = param.threshold;
+    desc = desc_search(param.a, param.size1, param.list_log2, param.rnti_count, param.rnti,
+                       region.base, region.cce_count, cand_addr, cands.size(), dst);
+    desc.threshold = 32'(param.threshold);
+    host_submit(ring, desc, status, ExpectAny, hits.size(), JobSearch, index, 1'b1, job);
     job_set_data(job, bytes);
   endtask
 
@@ -201,6 +219,7 @@
     param.list_log2 = list_log2;
     param.rnti_count = rnti_count;
     param.rnti = rnti;
+    param.threshold = 0;
     for (int i = rnti_count; i < RntiMax; i++) param.rnti[i] = '0;
     return param;
   endfunction
@@ -229,13 +248,16 @@
   endfunction
 
   // 40 hypotheses, 4 carrying a dci
-  task automatic bench_run(string bus_name, output longint unsigned cycles);
+  task automatic bench_run(string bus_name, int threshold, output longint unsigned cycles);
     region_t region;
     cand_t cands[$];
     cand_t dci_cands[4] = '{'{0, 16}, '{16, 8}, '{24, 4}, '{28, 4}};
     logic [RntiMax-1:0][RntiW-1:0] rnti;
+    srch_param_t param;
     job_t job;
     int first = cpl_seen.size();
+    int first_verdict = hyp_times.size();
+    real verdict_sum = 0.0;
     region = region_noise(160);
     rnti = srch_dci[0].rnti;
 
@@ -254,7 +276,9 @@
       region_plant(region, dci_cands[i].start, dci_cands[i].agg_level, srch_dci[i].code,
                    bench_one_pct_db(dci_cands[i].agg_level) + 1.0);
     end
-    submit_search(0, region, cands, srch_param(40, 0, 3, 2, rnti), job);
+    param = srch_param(40, 0, 3, 2, rnti);
+    param.threshold = threshold;
+    submit_search(0, region, cands, param, job);
     host_drain(400_000);
 
     // every planted dci found with its size and rnti, and nothing else
@@ -277,23 +301,31 @@
     end
     cycles = srch_cycles.exists(job.case_index) ? srch_cycles[job.case_index] : 0;
     expect_true("benchmark completed", cpl_seen.size() == first + 1);
-    note($sformatf("search of 40 hypotheses (4 dci, 36 noise), a=40 L=8: %0d cycles from dispatch to completion (target 36000), memory %s",
-                   cycles, bus_name));
+    for (int i = first_verdict; i < hyp_times.size(); i++) begin
+      verdict_sum += real'(hyp_times[i].verdict_cycle - hyp_times[i].filled_cycle);
+    end
+    note($sformatf("search of 40 hypotheses (4 dci, 36 noise), a=40 L=8, threshold 0x%04h: %0d cycles from dispatch to completion (target 36000), memory %s",
+                   threshold, cycles, bus_name));
+    if (hyp_times.size() > first_verdict) begin
+      note($sformatf("  %0d verdicts, mean %0.1f cycles from llrs resident to verdict",
+                     hyp_times.size() - first_verdict,
+                     verdict_sum / real'(hyp_times.size() - first_verdict)));
+    end
     expect_true($sformatf("search within 36000 cycles (%0d, memory %s)", cycles, bus_name),
                 cycles != 0 && cycles <= 36000);
   endtask
 
-  task automatic test_search_bench();
+  task automatic test_search_bench(int threshold);
     longint unsigned cycles_ideal;
     longint unsigned cycles_random;
     search_start(1'b0);
     srch_load("search_bench.txt");
-    bench_run("read and write latency 1, no backpressure", cycles_ideal);
+    bench_run("read and write latency 1, no backpressure", threshold, cycles_ideal);
     bus_random();
     bench_run($sformatf("read latency %0d-%0d, write latency %0d-%0d, ready %0d-%0d%%, reordered",
                         bus_cfg.read_latency_min, bus_cfg.read_latency_max,
                         bus_cfg.write_latency_min, bus_cfg.write_latency_max,
-                        bus_cfg.ar_ready_pct, bus_cfg.r_valid_pct), cycles_random);
+                        bus_cfg.ar_ready_pct, bus_cfg.r_valid_pct), threshold, cycles_random);
     note($sformatf("total cycles %0d", cycle));
     expect_idle(5000);
   endtask
@@ -312,9 +344,18 @@
     return cand;
   endfunction
 
+  // off, the default, or a value between a fifth and three quarters
+  function automatic int random_threshold();
+    int pick = $urandom % 10;
+    if (pick < 4) return 0;
+    if (pick < 8) return AbandonDefault;
+    return urange(32'h3000, 32'hC000);
+  endfunction
+
   task automatic random_search(int ring, int cand_max, bit allow_bad, output job_t job);
     region_t region;
     cand_t cands[$];
+    srch_param_t param;
     logic [RntiMax-1:0][RntiW-1:0] rnti;
     int order[$] = '{0, 1, 2, 3};
     int cce_count = chance(20) ? urange(1, 16) : urange(16, 96);
@@ -364,10 +405,12 @@
         cands[c].start = (lowest < 0) ? 0 : urange(lowest, 255);
       end
     end
-    submit_search(ring, region, cands, srch_param(a, size1, $urandom % 4, rnti_count, rnti), job);
+    param = srch_param(a, size1, $urandom % 4, rnti_count, rnti);
+    param.threshold = random_threshold();
+    submit_search(ring, region, cands, param, job);
     if (verbose || srch_status[job.case_index] != STATUS_OK) begin
-      note($sformatf("search ring %0d: %0d cands over %0d cces, sizes %0d/%0d, %0d rntis, %0d hits, status %0d",
-                     ring, cand_count, cce_count, a, size1, rnti_count,
+      note($sformatf("search ring %0d: %0d cands over %0d cces, sizes %0d/%0d, %0d rntis, threshold 0x%04h, %0d hits, status %0d",
+                     ring, cand_count, cce_count, a, size1, rnti_count, param.threshold,
                      srch_hits[job.case_index].size(), srch_status[job.case_index]));
     end
   endtask
@@ -375,6 +418,7 @@
   task automatic test_search_random();
     int hits = 0;
     int bad = 0;
+    int rule_on = 0;
     search_start(1'b1);
     srch_load("search_dci.txt");
     for (int i = 0; i < 24; i++) begin
@@ -382,12 +426,14 @@
       random_search($urandom % RingCount, (i % 4 == 0) ? 64 : 16, 1'b1, job);
       hits += srch_hits[job.case_index].size();
       bad += srch_status[job.case_index] == STATUS_BAD_DESC;
+      rule_on += srch_threshold[job.case_index] != 0;
       if (i % 6 == 5) host_drain(2_000_000);
     end
     host_drain(2_000_000);
-    note($sformatf("%0d searches, %0d model decodes, %0d hits expected, %0d bad lists",
-                   jobs_completed, srch_decodes, hits, bad));
+    note($sformatf("%0d searches, %0d with the abandonment rule on, %0d model decodes, %0d hits expected, %0d bad lists",
+                   jobs_completed, rule_on, srch_decodes, hits, bad));
     expect_true("random searches include hits and bad lists", hits > 0 && bad > 0);
+    expect_true("random searches run with the rule on and off", rule_on > 0 && rule_on < 24);
     expect_idle(5000);
   endtask
 
@@ -654,5 +700,223 @@
     end
     host_drain(3_000_000);
     expect_equal("jobs completed", jobs_completed, 36);
+    expect_idle(5000);
+  endtask
+
+  // first read beat answered with an error since the last clear
+  longint unsigned rd_err_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rresp != AXI_RESP_OKAY &&
+        rd_err_cycle == 0) begin
+      rd_err_cycle = cycle;
+    end
+  end
+
+  function automatic int cpl_count(logic [31:0] tag);
+    int count = 0;
+    foreach (cpl_seen[i]) begin
+      if (cpl_seen[i].tag == tag) count++;
+    end
+    return count;
+  endfunction
+
+  // the engine and its buffers are free again: a clean decode and a search with a hit
+  task automatic after_error_jobs(string who);
+    job_t job;
+    byte llr[EMax];
+    dec_case_t item = srch_dci[$urandom % srch_dci.size()];
+    region_t region = region_noise(16);
+    cand_t cands[$];
+    logic [RntiMax-1:0][RntiW-1:0] rnti = '0;
+    int dci;
+    int first = cpl_seen.size();
+    demap(item.code, item.e, LlrClean, 0.0, 10.0, llr);
+    submit_decode_llr(1, item, 3, llr, llr_buffer(llr, item.e, 1'b0), STATUS_OK, ExpectAny, job);
+    cands.push_back(cand_t'{8, 8});
+    dci = srch_plant(region, cands[0], 40, 4.0);
+    rnti[0] = srch_dci_rnti(dci);
+    submit_search(2, region, cands, srch_param(40, 0, 3, 1, rnti), job);
+    host_drain(200_000);
+    expect_equal($sformatf("jobs after %s completed", who), cpl_seen.size(), first + 2);
+    for (int i = first; i < cpl_seen.size(); i++) begin
+      expect_equal($sformatf("status of job %0d after %s", i - first, who), cpl_seen[i].status,
+                   STATUS_OK);
+      expect_equal($sformatf("hits of job %0d after %s", i - first, who), cpl_seen[i].hit_count,
+                   1);
+    end
+  endtask
+
+  // an error response on the candidate list read
+  task automatic test_search_cand_error();
+    search_start(1'b1);
+    srch_load("search_dci.txt");
+    for (int round = 0; round < 3; round++) begin
+      region_t region = region_noise(48);
+      cand_t cands[$];
+      addr_t cand_addr;
+      int beats;
+      int bad_beat;
+      job_t job;
+      int first = cpl_seen.size();
+      for (int c = 0; c < 12 + 14 * round; c++) cands.push_back(cand_t'{(c % 12) * 4, 4});
+      for (int c = 0; c < 3; c++) begin
+        void'(srch_plant(region, cands[4 * c], 40, 4.0));
+      end
+      beats = (cands.size() * CandEntryBytes + AxiBeatBytes - 1) / AxiBeatBytes;
+      bad_beat = (round == 0) ? 0 : (round == 1) ? beats - 1 : beats / 2;
+      cand_addr = cand_list_store(cands);
+      err_clear();
+      err_add_range(cand_addr + addr_t'(AxiBeatBytes * bad_beat), AxiBeatBytes, 1'b0,
+                    (round % 2 == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
+      rd_err_cycle = 0;
+      submit_search_list(round % RingCount, region, cands,
+                         srch_param(40, 0, 3, RntiMax, srch_dci[0].rnti), cand_addr, job);
+      expect_true($sformatf("round %0d: the list holds hits for the search", round),
+                  srch_hits[job.case_index].size() != 0);
+      job_table[job_key(job.ring, job.slot)].status = STATUS_BUS_ERR;
+      job_table[job_key(job.ring, job.slot)].hits = 0;
+      host_drain(200_000);
+      note($sformatf("round %0d: error on beat %0d of %0d of the candidate list at cycle %0d",
+                     round, bad_beat, beats, rd_err_cycle));
+      expect_true($sformatf("round %0d: error response given", round), rd_err_cycle != 0);
+      expect_equal($sformatf("round %0d: completions of the search", round),
+                   cpl_count(job.tag), 1);
+      expect_equal($sformatf("round %0d: completions", round), cpl_seen.size(), first + 1);
+      expect_equal($sformatf("round %0d: hit writes", round),
+                   hit_writes_after(job.data_lo, cands.size() * HitBytes, 0), 0);
+      err_clear();
+      after_error_jobs($sformatf("the list error of round %0d", round));
+    end
+    expect_idle(5000);
+  endtask
+
+  // an error response on the gather of a candidate in the middle of the list, after hits
+  task automatic test_search_gather_error();
+    search_start(1'b1);
+    srch_load("search_dci.txt");
+    for (int round = 0; round < 4; round++) begin
+      int level = (round < 2) ? 4 : 8;
+      int cand_total = 14;
+      int bad_cand = 8 + round;
+      region_t region = region_noise(cand_total * level);
+      cand_t cands[$];
+      logic [RntiMax-1:0][RntiW-1:0] rnti = srch_dci[0].rnti;
+      srch_param_t param;
+      addr_t bad_addr;
+      gal_hit_t hits[$];
+      int ahead = 0;
+      int late = 0;
+      job_t job;
+      int first = cpl_seen.size();
+      for (int c = 0; c < cand_total; c++) cands.push_back(cand_t'{c * level, level});
+      cands.shuffle();
+      void'(srch_plant(region, cands[0], 40, 4.0));
+      void'(srch_plant(region, cands[2], (round % 2 == 0) ? 40 : 57, 4.0));
+      void'(srch_plant(region, cands[bad_cand + 2], 40, 4.0));
+
+      // the first or the last beat that holds llrs, in one block of the candidate
+      bad_addr = region.base + addr_t'(CceBytes * (cands[bad_cand].start + round % level));
+      if (round % 2 != 0) bad_addr += addr_t'((CceLlrs - 1) / AxiBeatBytes * AxiBeatBytes);
+      err_clear();
+      err_add_range(bad_addr, AxiBeatBytes, 1'b0,
+                    (round % 2 == 0) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
+      rd_err_cycle = 0;
+      param = srch_param(40, (round % 2 == 0) ? 0 : 57, 3, RntiMax, rnti);
+      param.threshold = (round < 2) ? 0 : AbandonDefault;
+      submit_search(round % RingCount, region, cands, param, job);
+
+      // hits of the candidates well ahead of the error are written, none from it onwards
+      hits = srch_hits[job.case_index];
+      foreach (hits[h]) begin
+        if (hits[h].cand_index < 16'(bad_cand)) ahead++;
+        if (hits[h].cand_index < 16'(bad_cand) && hits[h].cand_index + 16'd3 >= 16'(bad_cand)) late++;
+      end
+      expect_true($sformatf("round %0d: reference hits ahead of candidate %0d (%0d)", round,
+                            bad_cand, ahead), ahead >= 1);
+      expect_equal($sformatf("round %0d: reference hits within three candidates of the error",
+                             round), late, 0);
+      job_table[job_key(job.ring, job.slot)].status = STATUS_BUS_ERR;
+      job_table[job_key(job.ring, job.slot)].hits = ahead;
+      host_drain(400_000);
+      note($sformatf("round %0d: error on the gather of candidate %0d of %0d (level %0d) at cycle %0d, %0d hits ahead of it",
+                     round, bad_cand, cand_total, level, rd_err_cycle, ahead));
+      expect_true($sformatf("round %0d: error response given", round), rd_err_cycle != 0);
+      expect_equal($sformatf("round %0d: completions of the search", round),
+                   cpl_count(job.tag), 1);
+      expect_equal($sformatf("round %0d: hit writes after the error response", round),
+                   hit_writes_after(job.data_lo, cands.size() * HitBytes, rd_err_cycle), 0);
+      expect_equal($sformatf("round %0d: hit writes", round),
+                   hit_writes_after(job.data_lo, cands.size() * HitBytes, 0), ahead);
+      err_clear();
+      after_error_jobs($sformatf("the gather error of round %0d", round));
+    end
+    expect_idle(5000);
+  endtask
+
+  // both sizes of a candidate pass and the chosen one repeats a written hit
+  task automatic test_search_size_repeat();
+    dec_case_t twins[$];
+    string order_name[3] = '{"al8 then al16", "al16 then al8", "al16 twice"};
+    search_start(1'b1);
+    void'(load_decode_cases("search_twin.txt"));
+    twins = dec_cases;
+    expect_true("twin cases come in pairs", twins.size() >= 2 && twins.size() % 2 == 0);
+    for (int pair = 0; pair + 1 < twins.size(); pair += 2) begin
+      for (int order = 0; order < 3; order++) begin
+        region_t region = region_noise(32);
+        cand_t cands[$];
+        srch_param_t param;
+        dec_expect_t verdict[2][2];
+        int chosen[2];
+        string who = $sformatf("sizes %0d and %0d, %s", twins[pair].a, twins[pair + 1].a,
+                               order_name[order]);
+        job_t job;
+        expect_true({who, ": one codeword for both sizes"},
+                    twins[pair].code == twins[pair + 1].code && twins[pair].e == 16 * CceLlrs);
+        region_plant(region, 16, 16, twins[pair].code, (order == 1) ? 6.0 : 20.0);
+        case (order)
+          0: begin
+            cands.push_back(cand_t'{16, 8});
+            cands.push_back(cand_t'{16, 16});
+          end
+          1: begin
+            cands.push_back(cand_t'{16, 16});
+            cands.push_back(cand_t'{16, 8});
+          end
+          default: begin
+            cands.push_back(cand_t'{16, 16});
+            cands.push_back(cand_t'{16, 16});
+          end
+        endcase
+        param = srch_param(twins[pair].a, twins[pair + 1].a, 3, twins[pair].rnti_count,
+                           twins[pair].rnti);
+        param.threshold = (pair % 4 == 0) ? 0 : AbandonDefault;
+
+        // the model passes both sizes on both candidates, and the second candidate's choice
+        // repeats the first one's hit
+        for (int c = 0; c < 2; c++) begin
+          for (int s = 0; s < 2; s++) begin
+            verdict[c][s] = srch_verdict(region, cands[c], twins[pair + s].a, param);
+            expect_true($sformatf("%s: candidate %0d passes size %0d in the model", who, c,
+                                  twins[pair + s].a), verdict[c][s].hit);
+          end
+          chosen[c] = (verdict[c][1].hit && (!verdict[c][0].hit ||
+                       verdict[c][1].abs_metric < verdict[c][0].abs_metric)) ? 1 : 0;
+        end
+        expect_true({who, ": the second candidate's chosen hit repeats the first one's"},
+                    chosen[0] == chosen[1] &&
+                    verdict[0][chosen[0]].rnti == verdict[1][chosen[1]].rnti);
+        note($sformatf("%s: sizes chosen %0d and %0d, metrics %0d/%0d and %0d/%0d, rntis 0x%04h/0x%04h",
+                       who, twins[pair + chosen[0]].a, twins[pair + chosen[1]].a,
+                       verdict[0][0].abs_metric, verdict[0][1].abs_metric,
+                       verdict[1][0].abs_metric, verdict[1][1].abs_metric,
+                       verdict[1][0].rnti, verdict[1][1].rnti));
+
+        submit_search(pair / 2 % RingCount, region, cands, param, job);
+        expect_equal({who, ": reference hits"}, srch_hits[job.case_index].size(), 1);
+        host_drain(200_000);
+      end
+    end
     expect_idle(5000);
   endtask

@@ -789,7 +789,11 @@
 
   task automatic run_test(string name);
     case (name)
-      "search_bench": test_search_bench();
+      "search_bench": test_search_bench(0);
+      "search_bench_default": test_search_bench(AbandonDefault);
+      "search_cand_error": test_search_cand_error();
+      "search_gather_error": test_search_gather_error();
+      "search_size_repeat": test_search_size_repeat();
       "search_random": test_search_random();
       "search_two_sizes": test_search_two_sizes();
       "search_nested": test_search_nested();

@@ -27,8 +27,8 @@ TB_TESTS_DECODE_FULL := decode_full_clean decode_class_cover decode_full_l1 deco
 	decode_full_ties decode_full_rep_sat decode_full_root noise_time
 
 # blind search tests
-TB_TESTS_SEARCH := search_bench search_random search_two_sizes search_nested search_abort \
-	search_reset mixed_rings
+TB_TESTS_SEARCH := search_bench search_bench_default search_random search_two_sizes search_nested \
+	search_size_repeat search_cand_error search_gather_error search_abort search_reset mixed_rings
 
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE)
 TB_TESTS += $(TB_TESTS_DECODE_FULL) $(TB_TESTS_SEARCH)
@@ -37,11 +37,11 @@ TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decod
 	decode_bench.txt decode_long.txt decode_edges.txt encode_grid.txt encode_two_seg.txt \
 	encode_odd_e.txt encode_edges.txt encode_latency.txt)
 TB_CASE_FILES += $(addprefix $(TB_CASES)/,decode_full.txt decode_cover.txt decode_noise.txt)
-TB_CASE_FILES += $(TB_CASES)/search_dci.txt $(TB_CASES)/search_bench.txt
+TB_CASE_FILES += $(TB_CASES)/search_dci.txt $(TB_CASES)/search_bench.txt $(TB_CASES)/search_twin.txt
 
 TEST_TARGETS += test-top
 
-.PHONY: tb-build tb-ready test-top test-top-3000 tb-cases
+.PHONY: tb-build tb-ready test-top test-top-3000 test-top-noise tb-cases
 
 tb-build: $(TB_BIN)
 
@@ -149,6 +149,12 @@ $(TB_CASES)/search_bench.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	python3 dv/py/gal_cases.py decode --seed 32 --out $@ --rnti 17921 65535 \
 	  --pairs 40 1728 40 864 40 432 40 432
 
+# codewords that pass at both sizes of a pair, for an al16 candidate and the al8 one nested in it
+$(TB_CASES)/search_twin.txt: dv/py/gal_cases.py dv/py/nr_polar.py
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/gal_cases.py twin --seed 34 --out $@ --e 1728 --rnti 17921 4660 \
+	  --pairs 40 57 57 40 41 100 100 41
+
 # every test prints its own TEST line; a run that ends without one is a failure.
 # the tests run side by side and are reported in list order
 define tb_run
@@ -175,3 +181,8 @@ test-top: tb-ready
 
 test-top-3000: tb-ready $(TB_CASES)/decode_3000.txt
 	$(call tb_run,decode_3000,+MAX_CYCLES=100000000)
+
+NOISE_FRAMES ?= 200
+
+test-top-noise: tb-ready
+	$(call tb_run,noise_time,+NOISE_FRAMES=$(NOISE_FRAMES))
