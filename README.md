@@ -96,6 +96,7 @@ make lint test elab mutants
 | `mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each applied to a copy and run against its test |
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold |
+| `test-top-noise [NOISE_FRAMES=<n>]` | the top-level noise-time test with 200 noise frames per level unless given |
 | `synth [SYNTH_TOP=<module>]` | synthesis and pre-placement timing at the slow corner of the whole design or of one unit, with slack, cells and area per unit |
 | `pnr UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc` |
 | `cells-enc` | the cell count of gal_enc from a generic Yosys synthesis |
@@ -122,13 +123,15 @@ those from TS 38.212 in `dv/py/model_nr.py`, `dv/py/nr_polar.py` and
 | target | requirement | measured | make target |
 |---|---|---|---|
 | decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 384 cycles (45 list steps) | `test-engine` |
-| the same decode at the top level | at most 1,300 cycles from LLRs resident | 471 cycles from the last LLR beat to the result write, 522 in the completion record (from dispatch) | `test-top` (decode_latency) |
+| the same decode at the top level | at most 1,300 cycles from LLRs resident | 457 cycles from the filled handshake of gal_rrec to the verdict handshake of gal_crc, 471 from the last LLR beat to the result write, 522 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 cycles, 4.5 to 4.9 on average for SPC, TYPE3 and TYPE4 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,112 hits), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 27 cells at every L | `test-top` (decode_class_cover), `test-engine` (cover) |
 | blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16), threshold 0 | at most 36,000 cycles | 13,471 cycles with memory latency 1 and no backpressure, 13,421 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data | `test-top` (search_bench) |
+| the same search at the default threshold | at most 36,000 cycles | 8,298 cycles with memory latency 1 and no backpressure, 9,714 with the random memory above | `test-top` (search_bench_default) |
 | noise-only mean decode time, model, default threshold, levels 4, 8 and 16 | at most 45% of a full decode | 40.1%, 35.7% and 35.6% | `model-noise MODEL_NOISE_FRAMES=20000` |
-| noise-only mean decode time, RTL, default threshold, E = 432, 864, 1,728 | at most 45% of a full decode | 58.2%, 56.5% and 48.6%, from LLRs resident to the completion write | `test-top` (noise_time) |
+| noise-only mean decode time, RTL, default threshold for noise and full decodes, E = 432, 864, 1,728, from the filled handshake to the verdict handshake | at most 45% of a full decode | 53.4%, 48.2% and 42.8% over 200 noise frames per level (57.3%, 55.1% and 56.0% by completion record cycles) | `test-top-noise` |
+| the same, short run | at most 45% of a full decode | 58.9%, 46.1% and 44.6% over 24 noise frames per level | `test-top` (noise_time) |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.158 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
 | encode N=1,024 single block, last payload beat to last coded bit | at most 600 cycles | 283 cycles with gal_cons idle | `test-enc` |
@@ -145,19 +148,20 @@ those from TS 38.212 in `dv/py/model_nr.py`, `dv/py/nr_polar.py` and
 
 Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
 
-- `top.noise_time` fails. With the default threshold the RTL's noise-only
-  decodes take 58.2%, 56.5% and 48.6% of a full decode at E = 432, 864 and
-  1,728, against 45%. The model meets the target (40.1%, 35.7%, 35.6%), but
-  its cycle estimate counts list steps, while the RTL also spends fixed
-  cycles per node and about 100 cycles on the verdict and the completion
-  write, which weigh more in a short decode.
+- `top.noise_time` fails. With the default threshold on both the noise-only
+  and the full decodes, and time counted from gal_rrec's filled handshake to
+  gal_crc's verdict handshake, the RTL's noise-only decodes take 53.4% and
+  48.2% of a full decode at E = 432 and 864 over 200 frames, against 45%.
+  E = 1,728 passes with 42.8%. No noise frame gave a hit. The model meets the
+  target (40.1%, 35.7%, 35.6%), but its cycle estimate counts list steps,
+  while the RTL also spends fixed cycles per node, which weigh more in a
+  short decode.
 - The error-rate gap with the default threshold is 0.203 dB and 0.213 dB at
   levels 8 and 16, within 0.05 dB of the 0.25 dB limit.
-- The SEARCH tests run with the abandonment rule off. The benchmark with the
-  default threshold, and a SEARCH job that meets a bus error, have no test.
-- When the preferred size of a candidate repeats an earlier hit, the
-  testbench's search reference drops the candidate's hit rather than falling
-  back to its other size. No run has exercised the difference.
+- The specification does not say whether a hit whose decode is still running
+  when a later candidate's gather gets an error response is written and
+  counted. `top.search_gather_error` therefore places no hit in the three
+  candidates ahead of the failing one.
 - A clean frame decoded under an RNTI close in value to the sent one (within
   1 to 101) hits in 5 of 3,000 model trials, always with absolute metric 127.
   The abandonment rule does not reject these hits. A per-hit reliability
