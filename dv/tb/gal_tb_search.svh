@@ -826,7 +826,9 @@
       param.threshold = (round < 2) ? 0 : AbandonDefault;
       submit_search(round % RingCount, region, cands, param, job);
 
-      // hits of the candidates well ahead of the error are written, none from it onwards
+      // hits of the candidates well ahead of the error are written, none from it onwards. The
+      // three candidates just ahead carry no hit, because a hit still decoding when the error
+      // arrives may be written or not.
       hits = srch_hits[job.case_index];
       foreach (hits[h]) begin
         if (hits[h].cand_index < 16'(bad_cand)) ahead++;
