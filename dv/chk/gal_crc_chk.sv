@@ -19,21 +19,26 @@ module gal_crc_chk
     input gal_verdict_t                                 crc_srch_verdict,
 
     // internal
-    input logic                          event_push,
-    input logic                          event_push_ready,
-    input logic            [  DciKW-1:0] decode_k,
-    input logic            [  DciKW-1:0] info_count,
-    input logic                          path_end,
-    input logic                          path_start,
-    input logic                          path_map,
-    input logic                          path_node_done,
-    input logic                          path_rel_pending,
-    input logic            [ListMax-1:0] path_slot_valid,
-    input logic            [ListMax-1:0] path_slot_fail,
-    input logic            [ListMax-1:0] path_winner,
-    input logic                          out_push,
-    input gal_verdict_t                  out_verdict,
-    input gal_crc_winner_t               out_winner
+    input logic                           event_push,
+    input logic                           event_push_ready,
+    input logic                           map_pending,
+    input logic            [AbandonW-1:0] path_threshold,
+    input logic                           path_stop,
+    input logic                           path_stopped,
+    input logic                           path_end_hit,
+    input logic            [   DciKW-1:0] decode_k,
+    input logic            [   DciKW-1:0] info_count,
+    input logic                           path_end,
+    input logic                           path_start,
+    input logic                           path_map,
+    input logic                           path_node_done,
+    input logic                           path_rel_pending,
+    input logic            [ ListMax-1:0] path_slot_valid,
+    input logic            [ ListMax-1:0] path_slot_fail,
+    input logic            [ ListMax-1:0] path_winner,
+    input logic                           out_push,
+    input gal_verdict_t                   out_verdict,
+    input gal_crc_winner_t                out_winner
 );
 
   // crc24c of 24 ones and the payload, computed bit-serially, with the rnti on the last 16 bits
@@ -122,6 +127,30 @@ module gal_crc_chk
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_push_ready)
   else $error("gal_crc_chk: engine event queue overflow");
+
+  a_bits_after_last_map :
+  assert property (@(posedge clk) disable iff (!rst_n) node_crc_bits_valid |-> !map_pending)
+  else $error("gal_crc_chk: node bits while a survivor map of the node is still merging");
+
+  // a stopped decode reports no hit, and a verdict without a hit carries no payload
+
+  a_stop_no_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) (path_end && path_stopped) |-> !path_end_hit)
+  else $error("gal_crc_chk: a stopped decode reports a hit");
+
+  a_miss_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_push && !out_verdict.hit) |->
+          (out_verdict.payload == '0 && out_verdict.rnti_index == '0 &&
+           out_verdict.abs_metric == '0))
+  else $error("gal_crc_chk: a verdict without a hit carries a payload, RNTI or metric");
+
+  // flags are sticky and inherited, so a stop without the rule leaves every path flagged
+  a_no_rule_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (path_stop && (path_threshold == '0)) |->
+          ((path_slot_valid != '0) && ((path_slot_valid & ~path_slot_fail) == '0)))
+  else $error("gal_crc_chk: a decode with threshold 0 stopped on the abandonment rule");
 
   a_bits_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -220,6 +249,11 @@ bind gal_crc gal_crc_chk u_chk (
     .crc_srch_verdict      (crc_srch_verdict),
     .event_push            (intake_push),
     .event_push_ready      (event_push_ready),
+    .map_pending           (map_pending_q),
+    .path_threshold        (u_path.ctx_threshold_q),
+    .path_stop             (u_path.path_stop),
+    .path_stopped          (u_path.stopped_q),
+    .path_end_hit          (u_path.end_winner.hit),
     .decode_k              (decode_k_q),
     .info_count            (info_count_q),
     .path_end              (u_path.op_end && u_path.path_op_ready),

@@ -8,7 +8,7 @@ module gal_tree_chk
     input logic                         tree_crc_start_valid,
     input logic                         tree_crc_end_valid,
     input logic                         tree_crc_end_aborted,
-    input logic                         crc_tree_applied,
+    input logic                         crc_tree_room,
     input logic                         crc_tree_stop,
     input logic                         srch_eng_abort,
     input logic                         sort_eng_surv_valid,
@@ -18,8 +18,12 @@ module gal_tree_chk
     input logic                         tree_rrec_root_rd_en,
     input logic                         tree_cons_sched_rd_en,
     input logic                         tree_node_go,
-    input logic           [ListMax-1:0] slot_valid_q
+    input logic           [ListMax-1:0] slot_valid_q,
+    input logic           [        1:0] fg_stage_valid
 );
+
+  // cycles from a stop to the decode's end, as given in the decoder chapter
+  localparam int unsigned StopEndMax = 9;
 
   logic open_q;
   logic last_bits_q;
@@ -47,7 +51,7 @@ module gal_tree_chk
       if (node_tree_bits_valid && tree_node_cmd_decode_last) begin
         last_bits_q <= 1'b1;
       end
-      if (crc_tree_applied && crc_tree_stop) begin
+      if (open_q && crc_tree_stop) begin
         stop_reported_q <= 1'b1;
       end
     end
@@ -73,7 +77,7 @@ module gal_tree_chk
   a_no_sched_read_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !tree_cons_sched_rd_en);
 
-  // a normal end comes after the final node, an early one after a report with the stop level
+  // a normal end comes after the final node, an early one after a stop
   a_end_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
       (tree_crc_end_valid && !tree_crc_end_aborted) |-> (last_bits_q || stop_reported_q));
@@ -81,45 +85,42 @@ module gal_tree_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (tree_crc_end_valid && abort_seen_q) |-> tree_crc_end_aborted);
 
-  // node bits report: one per transfer, and a node waits for its predecessor's
-  logic report_due_q;
-  logic node_closed_q;
-  logic [SortLatency-1:0] closed_history_q;
+  // a node starts only with room in the crc queue
+  a_go_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_node_go |-> crc_tree_room);
+
+  // a stop ends the decode like an abort, within a fixed number of cycles
+  int unsigned stop_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_due_q <= 1'b0;
-      node_closed_q <= 1'b0;
-      closed_history_q <= '0;
-    end else begin
-      if (node_tree_bits_valid) begin
-        report_due_q <= 1'b1;
-      end else if (crc_tree_applied) begin
-        report_due_q <= 1'b0;
-      end
-      if (sort_eng_surv_valid && sort_eng_surv.node_last) begin
-        node_closed_q <= 1'b1;
-      end else if (crc_tree_applied) begin
-        node_closed_q <= 1'b0;
-      end
-      closed_history_q <= {closed_history_q[SortLatency-2:0], node_closed_q};
+      stop_age_q <= 0;
+    end else if (tree_crc_end_valid || !open_q) begin
+      stop_age_q <= 0;
+    end else if (crc_tree_stop || stop_age_q != 0) begin
+      stop_age_q <= stop_age_q + 1;
     end
   end
 
-  a_report_one_due :
-  assert property (@(posedge clk) disable iff (!rst_n) node_tree_bits_valid |-> !report_due_q);
-  a_report_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) crc_tree_applied |-> report_due_q);
-  a_report_before_end :
+  a_stop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_age_q <= StopEndMax)
+  else $error("gal_tree_chk: decode still open %0d cycles after a stop", stop_age_q);
+
+  // the drain leaves no f/g operation of the ended decode in flight
+  logic [1:0] fg_idle_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fg_idle_history_q <= '0;
+    end else begin
+      fg_idle_history_q <= {fg_idle_history_q[0], fg_stage_valid == '0};
+    end
+  end
+
+  a_drain_fg_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (tree_crc_end_valid || tree_crc_start_valid) |-> !(report_due_q || node_closed_q));
-  // survivors answer candidates sent SortLatency cycles earlier, which must not fall
-  // between a node's last survivors and the report of its bits
-  a_node_after_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sort_eng_surv_valid |-> !closed_history_q[SortLatency-1]);
-  a_go_after_report :
-  assert property (@(posedge clk) disable iff (!rst_n) node_closed_q |-> !tree_node_go);
+      tree_crc_end_valid |-> (fg_idle_history_q == 2'b11))
+  else $error("gal_tree_chk: decode ended with an f/g operation in flight");
 
   // survivors come from live slots and fill the lowest slots
   function automatic logic parents_live(input gal_survivors_t surv, input logic [ListMax-1:0] live);
@@ -151,7 +152,7 @@ bind gal_tree gal_tree_chk u_tree_chk (
     .tree_crc_start_valid     (tree_crc_start_valid),
     .tree_crc_end_valid       (tree_crc_end_valid),
     .tree_crc_end_aborted     (tree_crc_end_aborted),
-    .crc_tree_applied         (crc_tree_applied),
+    .crc_tree_room            (crc_tree_room),
     .crc_tree_stop            (crc_tree_stop),
     .srch_eng_abort           (srch_eng_abort),
     .sort_eng_surv_valid      (sort_eng_surv_valid),
@@ -161,5 +162,6 @@ bind gal_tree gal_tree_chk u_tree_chk (
     .tree_rrec_root_rd_en     (tree_rrec_root_rd_en),
     .tree_cons_sched_rd_en    (tree_cons_sched_rd_en),
     .tree_node_go             (tree_node_go),
-    .slot_valid_q             (slot_valid_q)
+    .slot_valid_q             (slot_valid_q),
+    .fg_stage_valid           ({u_fg.s1_valid_q, u_fg.s2_valid_q})
 );

@@ -13,7 +13,7 @@ module gal_crc
     input  gal_survivors_t    sort_eng_surv,
     input  logic              node_crc_bits_valid,
     input  gal_node_bits_t    node_crc_bits,
-    output logic              crc_tree_applied,
+    output logic              crc_tree_room,
     input  logic              node_crc_rel_valid,
     input  gal_node_rel_t     node_crc_rel,
     output logic              crc_tree_stop,
@@ -29,7 +29,10 @@ module gal_crc
     output gal_verdict_t crc_srch_verdict
 );
 
-  localparam int unsigned EventDepth = 4;
+  // a node leaves at most three events (reliabilities, merged survivor map, bits). the room
+  // flag is a cycle late, and a decode's end is not held back, so room means five free entries.
+  localparam int unsigned EventDepth = 8;
+  localparam int unsigned EventReserve = 5;
   localparam int unsigned EventCountW = $clog2(EventDepth + 1);
   localparam int unsigned GroupCount = NodeMax / CrcLanes;
   localparam int unsigned GroupIdxW = $clog2(GroupCount);
@@ -52,6 +55,12 @@ module gal_crc
     gal_crc_op_e kind;
     logic [EventDataW-1:0] data;
   } event_t;
+
+  // the list steps of a node merged into one map, with the sum of their minimum metrics
+  typedef struct packed {
+    logic [AbsPmW-1:0] min_sum;
+    gal_survivors_t surv;
+  } map_event_t;
 
   // intake: every engine event is queued in arrival order
 
@@ -76,10 +85,54 @@ module gal_crc
 
   logic   intake_active_q;
   logic   intake_abort_q;
+  logic   intake_stop_q;
   logic   intake_decode_q;
+  logic   intake_drop;
   event_t intake_event;
   logic   intake_push;
   logic   event_push_ready;
+
+  assign intake_drop = !intake_active_q || intake_abort_q || intake_stop_q;
+
+  // survivor maps of one node merged: parents compose and the minimum metrics add up, so the
+  // slots leave the node exactly as they would after each step in turn
+  logic map_pending_q;
+  map_event_t map_held_q;
+  map_event_t map_merged;
+
+  always_comb begin
+    map_merged.surv = sort_eng_surv;
+    map_merged.min_sum = AbsPmW'(sort_eng_surv.min_metric);
+    if (map_pending_q) begin
+      for (int s = 0; s < ListMax; s++) begin
+        map_merged.surv.source[s][CandIdxW-1-:ListIdxW] =
+            map_held_q.surv.source[sort_eng_surv.source[s][CandIdxW-1-:ListIdxW]]
+            [CandIdxW-1-:ListIdxW];
+      end
+      if ({1'b0, map_held_q.min_sum} + (AbsPmW + 1)'(sort_eng_surv.min_metric)
+          > (AbsPmW + 1)'({AbsPmW{1'b1}})) begin
+        map_merged.min_sum = '1;
+      end else begin
+        map_merged.min_sum = map_held_q.min_sum + AbsPmW'(sort_eng_surv.min_metric);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_pending_q <= 1'b0;
+    end else if (tree_crc_start_valid || tree_crc_end_valid || intake_drop) begin
+      map_pending_q <= 1'b0;
+    end else if (sort_eng_surv_valid) begin
+      map_pending_q <= !sort_eng_surv.node_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sort_eng_surv_valid) begin
+      map_held_q <= map_merged;
+    end
+  end
 
   always_comb begin
     intake_event = '0;
@@ -94,33 +147,42 @@ module gal_crc
       intake_push = intake_active_q;
     end else if (sort_eng_surv_valid) begin
       intake_event.kind = CRC_OP_MAP;
-      intake_event.data = EventDataW'(sort_eng_surv);
-      intake_push = intake_active_q && !intake_abort_q;
+      intake_event.data = EventDataW'(map_merged);
+      intake_push = !intake_drop && sort_eng_surv.node_last;
     end else if (node_crc_bits_valid) begin
       intake_event.kind = CRC_OP_BITS;
       intake_event.data = intake_bits;
-      intake_push = intake_active_q && !intake_abort_q;
+      intake_push = !intake_drop;
     end else if (node_crc_rel_valid) begin
       intake_event.kind = CRC_OP_REL;
       intake_event.data = EventDataW'(node_crc_rel);
-      intake_push = intake_active_q && !intake_abort_q;
+      intake_push = !intake_drop;
     end
   end
+
+  logic stop_current;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       intake_active_q <= 1'b0;
       intake_abort_q  <= 1'b0;
+      intake_stop_q   <= 1'b0;
       intake_decode_q <= 1'b0;
     end else begin
       if (tree_crc_start_valid) begin
         intake_active_q <= 1'b1;
         intake_abort_q  <= srch_eng_abort;
+        intake_stop_q   <= 1'b0;
         intake_decode_q <= !intake_decode_q;
       end else if (tree_crc_end_valid) begin
         intake_active_q <= 1'b0;
-      end else if (srch_eng_abort && intake_active_q) begin
-        intake_abort_q <= 1'b1;
+      end else begin
+        if (srch_eng_abort && intake_active_q) begin
+          intake_abort_q <= 1'b1;
+        end
+        if (stop_current) begin
+          intake_stop_q <= 1'b1;
+        end
       end
     end
   end
@@ -173,7 +235,10 @@ module gal_crc
   logic [1:0][CrcLanes-1:0][DciCrcW-1:0] col_chunk_vec;
   logic [DciCrcW-1:0] col_seed;
 
+  map_event_t head_map;
+
   assign head_start  = gal_engine_start_t'(event_head.data[$bits(gal_engine_start_t)-1:0]);
+  assign head_map    = map_event_t'(event_head.data[$bits(map_event_t)-1:0]);
   assign head_bits   = bits_event_t'(event_head.data);
   assign lane_offset = info_count_q[LaneIdxW-1:0];
 
@@ -211,7 +276,7 @@ module gal_crc
   logic path_op_ready;
   logic seq_valid_q;
   gal_crc_op_t seq_op_q;
-  logic seq_bits_last_q;
+  logic [AbsPmW-1:0] seq_min_sum_q;
   logic seq_advance;
   logic head_done;
 
@@ -250,7 +315,7 @@ module gal_crc
 
     seq_op = '0;
     seq_op.kind = event_head.kind;
-    seq_op.surv = gal_survivors_t'(event_head.data[$bits(gal_survivors_t)-1:0]);
+    seq_op.surv = head_map.surv;
     seq_op.rel = gal_node_rel_t'(event_head.data[$bits(gal_node_rel_t)-1:0]);
     seq_op.aborted = event_head.data[0];
     seq_op.chunk = CrcChunkW'(info_count_q >> LaneIdxW);
@@ -272,7 +337,6 @@ module gal_crc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_valid_q <= 1'b0;
-      seq_bits_last_q <= 1'b0;
       group_q <= '0;
       info_count_q <= '0;
       seq_decode_q <= 1'b0;
@@ -287,7 +351,6 @@ module gal_crc
     end else begin
       if (seq_advance) begin
         seq_valid_q <= 1'b1;
-        seq_bits_last_q <= (event_head.kind == CRC_OP_BITS) && head_done;
       end else if (path_op_ready) begin
         seq_valid_q <= 1'b0;
       end
@@ -320,6 +383,7 @@ module gal_crc
   always_ff @(posedge clk) begin
     if (seq_advance) begin
       seq_op_q <= seq_op;
+      seq_min_sum_q <= head_map.min_sum;
     end
   end
 
@@ -348,8 +412,8 @@ module gal_crc
 
   // path state, checks and winner
 
-  logic path_all_flagged;
-  logic path_abandon;
+  logic path_stop;
+  logic path_stop_rule;
   logic path_out_valid;
   logic out_path_ready;
   gal_crc_winner_t path_out_winner;
@@ -359,6 +423,7 @@ module gal_crc
       .rst_n            (rst_n),
       .path_op_valid    (seq_valid_q),
       .path_op          (seq_op_q),
+      .path_op_min_sum  (seq_min_sum_q),
       .path_op_ready    (path_op_ready),
       .decode_buffer    (decode_buffer_q),
       .decode_tag       (decode_tag_q),
@@ -369,43 +434,35 @@ module gal_crc
       .decode_threshold (decode_threshold_q),
       .decode_n_log2    (decode_n_log2_q),
       .col_seed         (col_seed),
-      .path_all_flagged (path_all_flagged),
-      .path_abandon     (path_abandon),
+      .path_stop        (path_stop),
+      .path_stop_rule   (path_stop_rule),
       .path_out_valid   (path_out_valid),
       .out_path_ready   (out_path_ready),
       .path_out_winner  (path_out_winner)
   );
 
-  // node bits report, in the cycle that the stop level first shows the node. bits dropped
-  // after an abort are reported as well, so that every transfer gets exactly one report.
-  logic bits_applied_q;
-  logic bits_dropped_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bits_applied_q   <= 1'b0;
-      bits_dropped_q   <= 1'b0;
-      crc_tree_applied <= 1'b0;
-    end else begin
-      bits_applied_q <= seq_valid_q && path_op_ready && seq_bits_last_q;
-      bits_dropped_q <= node_crc_bits_valid && !(intake_push && (intake_event.kind == CRC_OP_BITS));
-      crc_tree_applied <= bits_applied_q || bits_dropped_q;
-    end
-  end
-
-  // the stop level only speaks for the decode that the tree is running now
+  // a stop only speaks for the decode that the tree is running now
   logic path_decode_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       path_decode_q <= 1'b0;
+    end else if (seq_valid_q && path_op_ready && (seq_op_q.kind == CRC_OP_START)) begin
+      path_decode_q <= seq_decode_q;
+    end
+  end
+
+  assign stop_current = path_stop && intake_active_q && !tree_crc_end_valid &&
+      (path_decode_q == intake_decode_q);
+
+  // engine flow control and stop, both registered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_tree_room <= 1'b0;
       crc_tree_stop <= 1'b0;
     end else begin
-      if (seq_valid_q && path_op_ready && (seq_op_q.kind == CRC_OP_START)) begin
-        path_decode_q <= seq_decode_q;
-      end
-      crc_tree_stop <= (path_all_flagged || path_abandon) && intake_active_q &&
-          !tree_crc_end_valid && (path_decode_q == intake_decode_q);
+      crc_tree_room <= event_count <= EventCountW'(EventDepth - EventReserve);
+      crc_tree_stop <= stop_current;
     end
   end
 
@@ -425,7 +482,8 @@ module gal_crc
   // queue fill is watched by the bound checker
   logic unused_intake;
 
-  assign unused_intake = ^{event_push_ready, event_count, node_crc_bits.size,
-      node_crc_bits.bit_base, node_crc_bits.decode_last, head_start.list_log2};
+  assign unused_intake = ^{event_push_ready, path_stop_rule, node_crc_bits.size,
+      node_crc_bits.bit_base, node_crc_bits.decode_last, head_start.list_log2,
+      map_merged.surv.min_metric};
 
 endmodule

@@ -4,9 +4,10 @@ module gal_crc_path
     input logic clk,
     input logic rst_n,
 
-    input  logic        path_op_valid,
-    input  gal_crc_op_t path_op,
-    output logic        path_op_ready,
+    input  logic                     path_op_valid,
+    input  gal_crc_op_t              path_op,
+    input  logic        [AbsPmW-1:0] path_op_min_sum,
+    output logic                     path_op_ready,
 
     // decode context
     input logic                             decode_buffer,
@@ -19,8 +20,8 @@ module gal_crc_path
     input logic [     LogNW-1:0]            decode_n_log2,
     input logic [   DciCrcW-1:0]            col_seed,
 
-    output logic path_all_flagged,
-    output logic path_abandon,
+    output logic path_stop,
+    output logic path_stop_rule,
 
     output logic            path_out_valid,
     input  logic            out_path_ready,
@@ -49,17 +50,17 @@ module gal_crc_path
   logic op_rel;
   logic op_hold;
   logic calc_busy;
+  logic stopped_q;
 
-  // the last group of node bits and the end wait for the abandonment test of the last map, so
-  // that it and the fail flags settle together
-  assign op_hold = path_op_valid && calc_busy && (path_op.kind == CRC_OP_END ||
-      (path_op.kind == CRC_OP_BITS && path_op.group_last));
+  // the end waits for the stop test of the last node
+  assign op_hold = path_op_valid && calc_busy && (path_op.kind == CRC_OP_END);
 
+  // a stopped decode ignores the rest of its nodes
   assign op_start = path_op_valid && (path_op.kind == CRC_OP_START);
-  assign op_map = path_op_valid && (path_op.kind == CRC_OP_MAP);
-  assign op_bits = path_op_valid && (path_op.kind == CRC_OP_BITS) && !op_hold;
+  assign op_map = path_op_valid && (path_op.kind == CRC_OP_MAP) && !stopped_q;
+  assign op_bits = path_op_valid && (path_op.kind == CRC_OP_BITS) && !stopped_q;
   assign op_end = path_op_valid && (path_op.kind == CRC_OP_END) && !op_hold;
-  assign op_rel = path_op_valid && (path_op.kind == CRC_OP_REL);
+  assign op_rel = path_op_valid && (path_op.kind == CRC_OP_REL) && !stopped_q;
 
   // one winner can wait here while the previous verdict is deinterleaved
   assign path_op_ready = !op_hold && (!op_end || !path_out_valid || out_path_ready);
@@ -196,11 +197,10 @@ module gal_crc_path
       acc_q <= '0;
     end else if (op_map) begin
       slot_valid_q <= path_op.surv.valid;
-      if ({1'b0, acc_q} + (AbsPmW + 1)'(path_op.surv.min_metric) > (AbsPmW + 1)'({AbsPmW{1'b1}}))
-      begin
+      if ({1'b0, acc_q} + (AbsPmW + 1)'(path_op_min_sum) > (AbsPmW + 1)'({AbsPmW{1'b1}})) begin
         acc_q <= '1;
       end else begin
-        acc_q <= acc_q + AbsPmW'(path_op.surv.min_metric);
+        acc_q <= acc_q + path_op_min_sum;
       end
     end
   end
@@ -250,46 +250,6 @@ module gal_crc_path
     end
   end
 
-  assign path_all_flagged = (|slot_valid_q) && ((slot_valid_q & ~slot_fail) == '0);
-
-  // abandonment test of every slot, pipelined behind each survivor map
-
-  logic calc_start_q;
-  logic [ListMax-1:0][PmW-1:0] slot_metric;
-  logic [ListMax-1:0][RelW-1:0] slot_rel;
-  logic [ListMax-1:0] slot_over;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      calc_start_q <= 1'b0;
-    end else begin
-      calc_start_q <= op_map && (ctx_threshold_q != '0);
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < ListMax; s++) begin
-      slot_metric[s] = slot_q[s].metric;
-      slot_rel[s] = slot_q[s].rel;
-    end
-  end
-
-  gal_crc_abandon u_abandon (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .calc_clear (op_start),
-      .calc_start (calc_start_q),
-      .slot_metric(slot_metric),
-      .slot_rel   (slot_rel),
-      .acc        (acc_q),
-      .threshold  (ctx_threshold_q),
-      .n_log2     (ctx_n_log2_q),
-      .decided    (decided_q),
-      .calc_busy  (calc_busy),
-      .slot_over  (slot_over)
-  );
-
-
   // winner: lowest metric among valid unflagged slots, ties to the lower slot
 
   logic [ListMax-1:0] contender;
@@ -310,8 +270,69 @@ module gal_crc_path
     end
   end
 
-  // the best unflagged slot decides, so a flagged slot never ends a decode
-  assign path_abandon = (ctx_threshold_q != '0) && ((winner & slot_over) != '0);
+  // stop test after every node's crc update, on the best unflagged slot
+
+  logic all_flagged;
+  logic node_done_q;
+  logic [PmW-1:0] best_metric;
+  logic [RelW-1:0] best_rel;
+  logic test_valid;
+  logic test_stop;
+  logic test_rule;
+
+  assign all_flagged = (|slot_valid_q) && ((slot_valid_q & ~slot_fail) == '0);
+
+  always_comb begin
+    best_metric = '0;
+    best_rel = '0;
+    for (int s = 0; s < ListMax; s++) begin
+      if (winner[s]) begin
+        best_metric = best_metric | slot_q[s].metric;
+        best_rel = best_rel | slot_q[s].rel;
+      end
+    end
+  end
+
+  // the slots hold the node's bits in the cycle after its last group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_done_q <= 1'b0;
+    end else begin
+      node_done_q <= op_bits && path_op.group_last;
+    end
+  end
+
+  gal_crc_abandon u_abandon (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .calc_clear  (op_start),
+      .calc_start  (node_done_q),
+      .best_valid  (|winner),
+      .all_flagged (all_flagged),
+      .best_metric (best_metric),
+      .best_rel    (best_rel),
+      .acc         (acc_q),
+      .threshold   (ctx_threshold_q),
+      .n_log2      (ctx_n_log2_q),
+      .decided     (decided_q),
+      .calc_busy   (calc_busy),
+      .result_valid(test_valid),
+      .result_stop (test_stop),
+      .result_rule (test_rule)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+    end else if (op_start) begin
+      stopped_q <= 1'b0;
+    end else if (test_valid && test_stop) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  assign path_stop = test_valid && test_stop && !stopped_q;
+  assign path_stop_rule = path_stop && test_rule;
 
   gal_crc_winner_t end_winner;
 
@@ -322,7 +343,7 @@ module gal_crc_path
     end_winner.a = ctx_a_q;
     end_winner.k = ctx_k_q;
     end_winner.aborted = path_op.aborted;
-    end_winner.hit = |winner && !path_op.aborted && !path_abandon;
+    end_winner.hit = |winner && !path_op.aborted && !stopped_q;
     end_winner.acc = acc_q;
     for (int s = 0; s < ListMax; s++) begin
       if (winner[s]) begin

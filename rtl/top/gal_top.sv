@@ -192,7 +192,7 @@ module gal_top
   gal_engine_start_t tree_crc_start;
   logic tree_crc_end_valid;
   logic tree_crc_end_aborted;
-  logic crc_tree_applied;
+  logic crc_tree_room;
   logic crc_tree_stop;
   logic tree_node_start;
   gal_node_cmd_t tree_node_cmd;
@@ -492,7 +492,7 @@ module gal_top
       .tree_crc_start          (tree_crc_start),
       .tree_crc_end_valid      (tree_crc_end_valid),
       .tree_crc_end_aborted    (tree_crc_end_aborted),
-      .crc_tree_applied        (crc_tree_applied),
+      .crc_tree_room           (crc_tree_room),
       .crc_tree_stop           (crc_tree_stop),
       .tree_node_start         (tree_node_start),
       .tree_node_cmd           (tree_node_cmd),
@@ -558,7 +558,7 @@ module gal_top
       .cons_eng_ctx          (cons_eng_ctx),
       .cons_crc_pi           (cons_crc_pi),
       .srch_eng_abort        (srch_eng_abort),
-      .crc_tree_applied      (crc_tree_applied),
+      .crc_tree_room         (crc_tree_room),
       .crc_tree_stop         (crc_tree_stop),
       .crc_srch_verdict_valid(crc_srch_verdict_valid),
       .srch_crc_verdict_ready(srch_crc_verdict_ready),

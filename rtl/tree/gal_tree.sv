@@ -23,7 +23,7 @@ module gal_tree
     // verilator lint_off UNUSEDSIGNAL
     input  gal_survivors_t                                            sort_eng_surv,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                                      crc_tree_applied,
+    input  logic                                                      crc_tree_room,
     input  logic                                                      crc_tree_stop,
     output logic                                                      tree_crc_start_valid,
     output gal_engine_start_t                                         tree_crc_start,
@@ -97,7 +97,7 @@ module gal_tree
       .tree_rrec_root_rd_row_b  (tree_rrec_root_rd_row_b),
       .sort_eng_surv_valid      (sort_eng_surv_valid),
       .sort_eng_surv_node_last  (sort_eng_surv.node_last),
-      .crc_tree_applied         (crc_tree_applied),
+      .crc_tree_room            (crc_tree_room),
       .crc_tree_stop            (crc_tree_stop),
       .tree_crc_start_valid     (tree_crc_start_valid),
       .tree_crc_start           (tree_crc_start),

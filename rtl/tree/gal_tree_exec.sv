@@ -18,7 +18,7 @@ module gal_tree_exec
     output logic              [   RootRowW-1:0] tree_rrec_root_rd_row_b,
     input  logic                                sort_eng_surv_valid,
     input  logic                                sort_eng_surv_node_last,
-    input  logic                                crc_tree_applied,
+    input  logic                                crc_tree_room,
     input  logic                                crc_tree_stop,
     output logic                                tree_crc_start_valid,
     output gal_engine_start_t                   tree_crc_start,
@@ -181,28 +181,16 @@ module gal_tree_exec
     op_next.last_beat = op_next.to_node && (op_chunk_q == op_last_chunk);
   end
 
-  // node bits report
+  // stop and queue room from gal_crc
 
-  logic report_wait_q;
   logic stop_seen;
   logic node_end;
 
   assign node_end = sort_eng_surv_valid && sort_eng_surv_node_last;
-  // the stop level is sampled with the report only, before the next node's first step
-  assign stop_seen = crc_tree_applied && crc_tree_stop
-      && ((state_q == EXEC_FETCH) || (state_q == EXEC_DESCEND) || (state_q == EXEC_EVAL));
+  assign stop_seen = crc_tree_stop && ((state_q == EXEC_FETCH) || (state_q == EXEC_DESCEND)
+      || (state_q == EXEC_EVAL) || (state_q == EXEC_LAST));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_wait_q <= 1'b0;
-    end else if (node_end) begin
-      report_wait_q <= 1'b1;
-    end else if (crc_tree_applied) begin
-      report_wait_q <= 1'b0;
-    end
-  end
-
-  assign tree_node_go = !report_wait_q && (state_q != EXEC_DRAIN);
+  assign tree_node_go = crc_tree_room && (state_q != EXEC_DRAIN);
 
   // main sequence
 
@@ -286,7 +274,7 @@ module gal_tree_exec
 
       case (state_q)
         EXEC_IDLE: begin
-          tree_srch_start_ready <= 1'b1;
+          tree_srch_start_ready <= crc_tree_room;
           if (srch_tree_start_valid && tree_srch_start_ready) begin
             tree_srch_start_ready <= 1'b0;
             start_buffer_q <= srch_tree_start.buffer;
@@ -376,14 +364,17 @@ module gal_tree_exec
           if (srch_eng_abort) begin
             aborted_q <= 1'b1;
           end
-          if (node_tree_bits_valid) begin
+          if (stop_seen) begin
+            tree_node_flush <= 1'b1;
+            state_q <= EXEC_DRAIN;
+          end else if (node_tree_bits_valid) begin
             state_q <= EXEC_DRAIN;
           end
         end
 
         EXEC_DRAIN: begin
           tree_node_flush <= 1'b1;
-          if (!fg_busy && !node_tree_busy && !exec_fg_op_valid && !report_wait_q) begin
+          if (!fg_busy && !node_tree_busy && !exec_fg_op_valid) begin
             state_q <= EXEC_END;
           end
         end

@@ -18,6 +18,7 @@ module gal_crc_tb;
   gal_hyp_ctx_t [1:0] cons_eng_ctx;
   logic [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi;
   logic srch_eng_abort;
+  logic crc_tree_room;
   logic crc_tree_stop;
   logic crc_srch_verdict_valid;
   logic srch_crc_verdict_ready;
@@ -39,6 +40,7 @@ module gal_crc_tb;
       .cons_eng_ctx          (cons_eng_ctx),
       .cons_crc_pi           (cons_crc_pi),
       .srch_eng_abort        (srch_eng_abort),
+      .crc_tree_room         (crc_tree_room),
       .crc_tree_stop         (crc_tree_stop),
       .crc_srch_verdict_valid(crc_srch_verdict_valid),
       .srch_crc_verdict_ready(srch_crc_verdict_ready),
@@ -64,11 +66,15 @@ module gal_crc_tb;
   int pairs_overlapped;
   bit overlap_seen;
 
-  // posedges since reset, to time the stop check from the last map and bits
-  longint edges;
+  // stop pulses of the decode in progress
+  int stop_pulses;
 
   always @(posedge clk) begin
-    edges <= edges + 1;
+    if (tree_crc_start_valid) begin
+      stop_pulses <= 0;
+    end else if (rst_n && crc_tree_stop) begin
+      stop_pulses <= stop_pulses + 1;
+    end
   end
 
   always @(posedge clk) begin
@@ -177,9 +183,9 @@ module gal_crc_tb;
     int code;
     string word;
     int a, k, list_log2, rnti_count, buffer, tag, threshold, n_log2;
-    longint map_edge;
-    longint bits_edge;
     int rnti[RntiMax];
+    int position;
+    string next_word;
     int value;
     int valid;
     int fail;
@@ -191,13 +197,10 @@ module gal_crc_tb;
     gal_node_bits_t bits;
     gal_node_rel_t rel;
     int cur_buffer;
-    int groups;
     bit skipping;
     int cases_read;
 
     decodes = 0;
-    map_edge = 0;
-    bits_edge = 0;
     cur_buffer = 0;
     skipping = 1'b0;
     cases_read = 0;
@@ -299,11 +302,14 @@ module gal_crc_tb;
           end
           code = $fscanf(fd, "%d", value);
           surv.min_metric = PmW'(value);
-          surv.node_last = 1'($urandom_range(1));
+          // the last map of a node is the one that no other map follows
+          position = $ftell(fd);
+          code = $fscanf(fd, "%s", next_word);
+          code = $fseek(fd, position, 0);
+          surv.node_last = next_word != "map";
           @(negedge clk);
           sort_eng_surv_valid = 1'b1;
           sort_eng_surv = surv;
-          map_edge = edges;
           pulse_clear();
           if (dense) step_gap(1, 1);
           else if (close_ends) @(negedge clk);
@@ -322,10 +328,9 @@ module gal_crc_tb;
           @(negedge clk);
           node_crc_bits_valid = 1'b1;
           node_crc_bits = bits;
-          bits_edge = edges;
           pulse_clear();
 
-          // the stop level is looked at exactly when it must reflect these bits; in dense and
+          // flags and stop are looked at once the node's stop test is done; in dense and
           // close runs the next event follows at once and only the verdicts are checked
           if (dense || close_ends) begin
             code = $fscanf(
@@ -346,15 +351,10 @@ module gal_crc_tb;
             );
             continue;
           end
-          groups = 0;
-          for (int g = 0; g < NodeMax / CrcLanes; g++) begin
-            groups += int'(|bits.info_mask[g*CrcLanes+:CrcLanes]);
-          end
-          // with the rule on, the last group waits for the abandonment test of the last map
-          while (edges < bits_edge + 3 + ((groups > 0) ? groups : 1) ||
-                 (threshold != 0 && edges < map_edge + 8)) begin
+          while (u_dut.event_count != 0 || u_dut.seq_valid_q || u_dut.u_path.calc_busy) begin
             @(negedge clk);
           end
+          @(negedge clk);
           code = $fscanf(fd, "%s %x %x", word, valid, fail);
           for (int s = 0; s < ListMax; s++) begin
             code = $fscanf(fd, "%x", mask[s]);
@@ -378,9 +378,9 @@ module gal_crc_tb;
               errors++;
             end
           end
-          if (crc_tree_stop != 1'(all_flagged)) begin
-            $display("ERROR cycle %0d: crc_tree_stop %b, want %0d", cycle, crc_tree_stop,
-                     all_flagged);
+          if (u_dut.u_path.stopped_q != 1'(all_flagged) || stop_pulses != all_flagged) begin
+            $display("ERROR cycle %0d: stopped %b after %0d stop pulses, want %0d", cycle,
+                     u_dut.u_path.stopped_q, stop_pulses, all_flagged);
             errors++;
           end
           flags_checked++;
@@ -469,7 +469,7 @@ module gal_crc_tb;
     resets = 0;
     void'($urandom(seed));
     cycle = 0;
-    edges = 0;
+    stop_pulses = 0;
     errors = 0;
     verdicts_checked = 0;
     waiting_max = 0;

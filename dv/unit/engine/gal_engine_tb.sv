@@ -98,7 +98,7 @@ module gal_engine_tb
   gal_engine_start_t tree_crc_start;
   logic tree_crc_end_valid;
   logic tree_crc_end_aborted;
-  logic crc_tree_applied;
+  logic crc_tree_room;
   logic crc_tree_stop;
   logic crc_srch_verdict_valid;
   logic srch_crc_verdict_ready;
@@ -136,7 +136,7 @@ module gal_engine_tb
       .rrec_tree_root_rd_data_b (rrec_tree_root_rd_data_b),
       .sort_eng_surv_valid      (sort_eng_surv_valid),
       .sort_eng_surv            (sort_eng_surv),
-      .crc_tree_applied         (crc_tree_applied),
+      .crc_tree_room            (crc_tree_room),
       .crc_tree_stop            (crc_tree_stop),
       .tree_crc_start_valid     (tree_crc_start_valid),
       .tree_crc_start           (tree_crc_start),
@@ -208,7 +208,7 @@ module gal_engine_tb
       .cons_eng_ctx          (cons_eng_ctx),
       .cons_crc_pi           (cons_crc_pi),
       .srch_eng_abort        (srch_eng_abort),
-      .crc_tree_applied      (crc_tree_applied),
+      .crc_tree_room         (crc_tree_room),
       .crc_tree_stop         (crc_tree_stop),
       .crc_srch_verdict_valid(crc_srch_verdict_valid),
       .srch_crc_verdict_ready(srch_crc_verdict_ready),
@@ -333,6 +333,7 @@ module gal_engine_tb
   // per decode: whether its steps are checked, and its step count
 
   bit check_q[$];
+  bit early_q[$];
   int steps_q[$];
   longint end_cycle_q[$];
   longint abort_cycle = 0;
@@ -346,6 +347,9 @@ module gal_engine_tb
   end
 
   bit checking_steps = 0;
+  bit decode_early = 0;
+  int steps_past_stop = 0;
+  int steps_past_stop_max = 0;
   int decode_tag = 0;
   int steps_seen = 0;
   int step_errors = 0;
@@ -359,11 +363,13 @@ module gal_engine_tb
         fail("decode started that the testbench did not start");
       end else begin
         checking_steps = check_q.pop_front();
+        decode_early = early_q.pop_front();
       end
       decode_tag = int'(tree_crc_start.tag);
       steps_seen = 0;
       step_errors = 0;
       acc_seen = 0;
+      steps_past_stop = 0;
     end
     if (rst_n && sort_eng_surv_valid) begin
       steps_seen++;
@@ -371,7 +377,13 @@ module gal_engine_tb
     end
     if (checking_steps && sort_eng_surv_valid) begin
       if (expected_steps.size() == 0 || expected_steps[0].tag != decode_tag) begin
-        if (step_errors++ < 4) fail($sformatf("list step %0d not in the model trace", steps_seen));
+        // the engine runs on while gal_crc tests the stopping node, and that work is dropped
+        if (decode_early) begin
+          steps_past_stop++;
+          if (steps_past_stop > steps_past_stop_max) steps_past_stop_max = steps_past_stop;
+        end else if (step_errors++ < 4) begin
+          fail($sformatf("list step %0d not in the model trace", steps_seen));
+        end
       end else begin
         step_t step;
         step = expected_steps.pop_front();
@@ -442,22 +454,41 @@ module gal_engine_tb
     end
   end
 
-  // node bits report delay
-  longint bits_cycle;
-  int report_delay_max = 0;
-  longint report_delay_sum = 0;
-  int report_count = 0;
-  logic stop_seen_q = 1'b0;
+  // crc queue fill, and cycles from a stop to the decode's end and to its verdict
+  int queue_peak = 0;
+  int stops = 0;
+  int stop_end_max = 0;
+  int stop_verdict_max = 0;
+  longint stop_cycle;
+  bit stop_open = 0;
+  bit stop_verdict_open = 0;
+  int fg_abort_hits = 0;
 
   always @(posedge clk) begin
-    stop_seen_q <= crc_tree_stop;
-    if (node_crc_bits_valid) begin
-      bits_cycle <= cycle;
+    if (rst_n && int'(u_crc.event_count) > queue_peak) queue_peak = int'(u_crc.event_count);
+    if (!rst_n) begin
+      stop_open = 0;
+      stop_verdict_open = 0;
+    end else begin
+      if (crc_tree_stop) begin
+        stops++;
+        stop_cycle = cycle;
+        stop_open = 1;
+        stop_verdict_open = 1;
+      end
+      if (tree_crc_end_valid && stop_open) begin
+        stop_open = 0;
+        if (int'(cycle - stop_cycle) > stop_end_max) stop_end_max = int'(cycle - stop_cycle);
+      end
+      if (crc_srch_verdict_valid && stop_verdict_open) begin
+        stop_verdict_open = 0;
+        if (int'(cycle - stop_cycle) > stop_verdict_max) stop_verdict_max = int'(cycle - stop_cycle);
+      end
     end
-    if (rst_n && crc_tree_applied) begin
-      report_count++;
-      report_delay_sum += cycle - bits_cycle;
-      if (int'(cycle - bits_cycle) > report_delay_max) report_delay_max = int'(cycle - bits_cycle);
+    // an abort that finds two f/g operations in flight
+    if (rst_n && srch_eng_abort && u_tree.u_fg.s1_valid_q && u_tree.u_fg.s2_valid_q)
+    begin
+      fg_abort_hits++;
     end
   end
 
@@ -586,8 +617,8 @@ module gal_engine_tb
         $display("%0d bits info %h base %0d size %0d last %0d", cycle, node_crc_bits.info_mask,
                  node_crc_bits.bit_base, node_crc_bits.size, node_crc_bits.decode_last);
       end
-      if (crc_tree_stop != stop_seen_q) $display("%0d stop %0d", cycle, crc_tree_stop);
-      if (crc_tree_applied) $display("%0d report stop %0d", cycle, crc_tree_stop);
+      if (crc_tree_stop) $display("%0d stop", cycle);
+      if (!crc_tree_room) $display("%0d no room", cycle);
       if (tree_crc_start_valid) $display("%0d start", cycle);
       if (srch_tree_start_valid || tree_srch_start_ready)
         $display(
@@ -621,6 +652,7 @@ module gal_engine_tb
     bit [159:0] sent_payload;
     int sent_rnti_index;
     int abort_delay;
+    bit abort_pulse;
     int threshold;
   } job_t;
 
@@ -630,6 +662,7 @@ module gal_engine_tb
     int abs_metric;
     bit [159:0] payload;
     int list_steps;
+    bit early;
     int buffer;
     int tag;
     job_t job;
@@ -741,6 +774,7 @@ module gal_engine_tb
         early_end
     );
     if (early_end == 2) abandoned_count++;
+    want.early = early_end != 0;
     if (want.status < 0) begin
       load_trace(1'b0, 0);
       fail($sformatf("model rejects a %0d e %0d", job.a, job.e));
@@ -763,11 +797,12 @@ module gal_engine_tb
     srch_tree_start.list_log2 <= ListLogW'($clog2(job.list_size));
     do @(posedge clk); while (!tree_srch_start_ready);
     check_q.push_back(job.abort_delay < 0);
+    early_q.push_back(want.early);
     want.start_cycle = cycle;
     result_q.push_back(want);
     srch_tree_start_valid <= 1'b0;
 
-    if (job.abort_delay >= 0) begin
+    if (job.abort_delay >= 0 && !job.abort_pulse) begin
       repeat (job.abort_delay) @(posedge clk);
       srch_eng_abort <= 1'b1;
       while (buffer_busy[buffer]) @(posedge clk);
@@ -823,7 +858,7 @@ module gal_engine_tb
       fail("verdict aborted without an abort");
       return;
     end
-    if (steps != want.list_steps) begin
+    if (want.early ? (steps < want.list_steps) : (steps != want.list_steps)) begin
       fail($sformatf("list steps %0d, model %0d", steps, want.list_steps));
     end
     if (int'(verdict.hit) != want.status) begin
@@ -923,6 +958,7 @@ module gal_engine_tb
     job.e = e;
     job.list_size = list_size;
     job.abort_delay = -1;
+    job.abort_pulse = 0;
     job.threshold = 0;
     job.clean = kind == LLR_CLEAN;
     job.rnti_count = 1 + int'($urandom_range(RntiMax - 1));
@@ -1098,6 +1134,32 @@ module gal_engine_tb
         end
         drain();
       end
+      "abort_fg": begin
+        // an abort while a descent has two f/g operations in flight, with the next decode
+        // waiting at the start handshake
+        for (int c = 0; c < 16; c++) begin
+          int wait_ops;
+          job = make_job(40, 512, 8, LLR_NOISY);
+          job.abort_delay = 0;
+          job.abort_pulse = 1;
+          start_job(job);
+          wait_ops = 1 + int'($urandom_range(5));
+          do begin
+            @(posedge clk);
+            if (u_tree.u_fg.s1_valid_q && u_tree.u_fg.s2_valid_q && u_tree.exec_fg_op_valid) begin
+              wait_ops--;
+            end
+          end while (wait_ops > 0 && !tree_srch_start_ready);
+          srch_eng_abort <= 1'b1;
+          @(posedge clk);
+          srch_eng_abort <= 1'b0;
+          start_job(make_job(30, 256, 1 << $urandom_range(3), LLR_NOISY));
+          drain();
+        end
+        $display("ENGINE abort_fg: %0d of 16 aborts found two f/g operations in flight",
+                 fg_abort_hits);
+        if (fg_abort_hits < 8) fail("too few aborts met f/g operations in flight");
+      end
       "reset": begin
         // reset in mid-decode, then decodes from a clean start
         for (int c = 0; c < 4; c++) begin
@@ -1108,6 +1170,7 @@ module gal_engine_tb
           repeat (3) @(posedge clk);
           result_q.delete();
           check_q.delete();
+          early_q.delete();
           steps_q.delete();
           end_cycle_q.delete();
           expected_steps.delete();
@@ -1164,15 +1227,16 @@ module gal_engine_tb
         $display("ENGINE bench worst %0d cycles to the verdict, target %0d", worst,
                  BenchCycleTarget);
         if (worst > BenchCycleTarget) fail("benchmark decode over the cycle target");
+        if (queue_peak >= int'(u_crc.EventDepth)) fail("crc queue filled on the benchmark code");
       end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (10) @(posedge clk);
-    $display("ENGINE %s: list-step loop %0d..%0d cycles, report %0.2f cycles after node bits (max %0d)",
-             test_name, loop_min, loop_max,
-             (report_count != 0) ? real'(report_delay_sum) / real'(report_count) : 0.0,
-             report_delay_max);
+    $display("ENGINE %s: list-step loop %0d..%0d cycles, crc queue peak %0d of %0d", test_name,
+             loop_min, loop_max, queue_peak, u_crc.EventDepth);
+    $display("ENGINE %s: %0d stops, end at most %0d and verdict at most %0d cycles after a stop, %0d list steps past a stop at most",
+             test_name, stops, stop_end_max, stop_verdict_max, steps_past_stop_max);
     if (aborts_late != 0) $display("ENGINE %s: %0d aborts came after the decode's end", test_name,
                                    aborts_late);
     print_class_steps();
