@@ -528,10 +528,12 @@ REL 16 bits, so each side is below 2\ :sup:`47` and nothing saturates. With
 N = 2\ :sup:`n`, the test can be computed as
 B * (D * 2\ :sup:`16-n`) > theta * REL\ :sub:`b`, because n is at most 9.
 
-A decode ended by the rule stops after the node at which the test holds. No
-later node is started, the node counts include that node, and the verdict is
-no hit. At the last node the test can turn a path that passes the CRC into
-no hit. Such a frame counts as a missed detection in the figures below.
+A decode ended by the rule stops after the node at which the test holds. The
+model starts no later node, its node counts include that node, and the
+verdict is no hit. The RTL may have started later nodes by then and drops
+their work (see `Engine implementation`_). At the last node the test can
+turn a path that passes the CRC into no hit. Such a frame counts as a missed
+detection in the figures below.
 
 Ignoring the factor D/N, the test compares B / REL with theta. On noise a
 path's metric grows by roughly half the reliability of its decisions, less
@@ -542,10 +544,13 @@ decode and relaxes it to theta at the end. Both B and REL scale with the LLR
 magnitudes, so one threshold serves every aggregation level and LLR scale.
 
 The default threshold for software is 0x5600 (0.336). The RTL has no
-default and uses the descriptor's value. With a non-zero threshold the engine
-waits for the stop level after every node, RATE0 nodes included, before the
-next node's first step. The cycle counts of `Decode cycle count`_ do not
-include that wait.
+default and uses the descriptor's value.
+
+The RTL tests only the one slot that decides. In the cycle after a node's
+last CRC update it selects the best unflagged slot and takes its metric and
+reliability sum. Four pipeline stages then form B, one product on each side
+in two halves, and the comparison. A threshold of zero disables the
+comparison, and a decode with every valid path flagged stops without it.
 
 Figures
 ~~~~~~~
@@ -894,7 +899,8 @@ own count. ``gal_model_cycles`` prints the count of any code.
 
 The figures are printed by ``gal_model_cycles`` under ``make model-test``.
 The count is fixed by the schedule and L, and an early end only shortens it.
-The RTL figures are in `Engine implementation`_.
+In the RTL an early end takes effect some cycles after the stopping node, as
+`Stop`_ describes. The RTL figures are in `Engine implementation`_.
 
 Engine implementation
 ---------------------
@@ -902,18 +908,66 @@ Engine implementation
 Node order
 ~~~~~~~~~~
 
-gal_node sends the u bits of every node to gal_crc (``node_crc_bits``) one
-cycle after the node's codeword. gal_crc answers every such transfer with
-exactly one report (``crc_tree_applied``), in the cycle in which its path
-state holds the node's bits, and drives its stop level (``crc_tree_stop``)
-for that state in the same cycle. gal_tree samples the stop level only with
-a report. The next node's descent may run meanwhile, but its first list step
-is held until the report. A report with the stop level set ends the decode
-with no hit. Bits that gal_crc drops after an abort are reported as well, so
-gal_tree never waits on a transfer that gal_crc has discarded.
+The list evolution never depends on gal_crc, because flagged paths keep
+their slots and compete by metric. gal_tree, gal_node and gal_sort therefore
+go from node to node without waiting for the CRC check. gal_crc takes the
+engine's events into a queue and checks each node's bits, flags and stop test
+behind the engine.
 
-Because every node waits for its report, the stop decision follows every
-node exactly as in the model, and no unit relies on the latency of another.
+The queue has 8 entries. Every event of a decode takes one entry: the start,
+each node's reliabilities, the survivor map of each node and the node's bits,
+and the end. The survivor maps of a node's list steps are merged at the
+queue's input into one map. Each merged slot takes the parent slot of its
+parent, and the minimum metrics add up with the saturation of ACC, so the
+slots leave the node as they would after each step in turn. A node therefore
+adds at most three entries.
+
+gal_crc asserts ``crc_tree_room`` while at most 3 entries are occupied.
+gal_tree holds a node's first list step (``tree_node_go``) and the
+acceptance of a new decode while it is low. The flag is registered, and the
+end of a decode is never held back, so 3 entries plus one node, the end and
+one event during the flag's delay fit in 8. The ``crc_tree_room`` wait is
+the only one between the engine and gal_crc, and the benchmark codes never
+reach it (see `Measured figures`_).
+
+Stop
+~~~~
+
+gal_crc makes the stop test after the CRC update of every node. A decode
+stops when every valid path is flagged or when the rule of
+`Metric abandonment`_ holds. gal_crc then sends a one-cycle pulse on
+``crc_tree_stop``, ignores the remaining events of the decode in its queue
+and drops those still arriving. The verdict is no hit, with the payload,
+RNTI index and metric zero. The end event of a decode waits in gal_crc for
+the stop test of the last node, so the last node's test decides the verdict
+as in the model.
+
+gal_tree treats the pulse as an abort without the abort flag. It flushes
+gal_node, lets the f/g pipeline and the node in progress drain, and sends
+the end event at most 9 cycles after the pulse. It takes the next start one
+cycle later. The engine may have run list steps of later nodes by the time
+of the pulse, and their results are dropped. The verdict follows once
+gal_crc has passed the decode's remaining queue entries and its output stage
+is free.
+
+.. list-table:: Stop latency
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Node's last survivors to its bits at gal_crc
+     - 2
+   * - Node bits from gal_node until the slots hold them
+     - 3, plus one per further group of 8 u positions and any wait in the
+       queue
+   * - Slot selection
+     - 1
+   * - Rule test
+     - 4
+   * - Stop pulse
+     - 1
+   * - Stop pulse to the end event
+     - at most 9
 
 LLR stage memories
 ~~~~~~~~~~~~~~~~~~
@@ -940,17 +994,49 @@ Measured figures
      - Measured
      - Budget or target
    * - Benchmark decode (N = 512, K = 64, E = 432, L = 8), start to verdict
-     - 384 cycles, 45 list steps
+     - 375 cycles, 45 list steps
      - at most 1,300 cycles
    * - List-step loop
      - 4 to 5 cycles
      - 6 cycles
-   * - Node bits to report
-     - 4.2 cycles mean, 7 at most
-     - none
    * - Last survivors of a node to the first candidates of the next
-     - 8.5 cycles mean, 15 at most
+     - 7.9 cycles mean, 15 at most
      - none
+   * - Queue occupancy, benchmark test
+     - 1 entry at most
+     - below 8
+   * - Queue occupancy, every test
+     - 2 entries at most
+     - below 8
+   * - Stop pulse to the end event
+     - 9 cycles at most
+     - 9 cycles
+   * - Stop pulse to the verdict
+     - 15 cycles at most
+     - none
+   * - List steps started after the stopping node
+     - 3 at most
+     - none
+   * - Noise-only decode at the default threshold, start to verdict, as a
+       share of the full decode of the same code (``noise`` test, 40 frames
+       per level), E = 432, 864 and 1,728
+     - 47.5%, 41.0% and 46.0%
+     - at most 45%
+
+The queue figures cover every test of ``make test-engine``, including the
+``abandon`` test, which decodes the benchmark code at E = 432, 864 and 1,728
+with the default threshold, and the tests of random codes from N = 32 to 512.
+``gal_crc_chk`` fails a run on a queue overflow, and ``gal_tree_chk`` on an
+end later than 9 cycles after a stop.
+
+The ``noise`` test measures the engine alone, so its shares leave out the
+front end and the result write. They are above the model's figures of
+`Metric abandonment`_ for two reasons. A stopped decode reaches its verdict
+up to 24 cycles after the stopping node's last survivors (11 to the stop
+pulse by the table above, and at most 13 more in this test), and the RTL
+takes about 8 cycles between nodes where the cycle count of
+`Decode cycle count`_ budgets the descent alone. The 40 frames per level are
+also a small sample.
 
 Cycles per list step, from a node's first candidates to its last survivors,
 over the ``cover`` test (seed 1):
@@ -963,46 +1049,46 @@ over the ``cover`` test (seed 1):
      - List steps
      - Cycles per list step
    * - RATE0
-     - 159
-     - 159
+     - 125
+     - 125
      - 4.00
    * - RATE1
-     - 53
-     - 142
+     - 56
+     - 171
      - 4.00
    * - REP
-     - 206
-     - 206
+     - 212
+     - 212
      - 4.00
    * - SPC
-     - 117
-     - 329
-     - 4.64
+     - 143
+     - 469
+     - 4.70
    * - TYPE1
-     - 34
-     - 34
+     - 41
+     - 41
      - 4.00
    * - TYPE2
-     - 36
-     - 36
+     - 45
+     - 45
      - 4.00
    * - TYPE3
      - 23
-     - 110
-     - 4.79
+     - 118
+     - 4.81
    * - TYPE4
-     - 31
-     - 196
-     - 4.84
+     - 28
+     - 184
+     - 4.85
    * - TYPE5
-     - 137
-     - 137
+     - 138
+     - 138
      - 4.00
 
 A single-step node costs 4 cycles in the loop. The parity classes take a
 fifth cycle on every step after the first, in which the next pair flip is
-chosen. The benchmark decode takes 43 cycles more than the model's count,
-which leaves out the verdict output and any wait for a node's report.
+chosen. The benchmark decode takes 34 cycles more than the model's count,
+which leaves out the verdict output.
 
 The ``cover`` test fails unless every class at sizes 8, 16 and 32 is
 decoded at every list size. The ``roots`` test decodes the four one-node

@@ -1,5 +1,5 @@
 ENGINE_BUILD := $(BUILD)/engine
-ENGINE_TESTS := directed random noisy clean zero ties roots cover abort abort_fg reset bench abandon
+ENGINE_TESTS := directed random noisy clean zero ties roots cover abort abort_fg reset bench abandon noise
 ENGINE_SEEDS := 1 2
 ENGINE_VFLAGS := --binary --timing --assert -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_engine_tb \

@@ -1212,6 +1212,30 @@ module gal_engine_tb
           fail("abandonment test needs both abandoned and finished decodes");
         end
       end
+      "noise": begin
+        // engine start to verdict of noise-only decodes at the default threshold, against a full
+        // decode of the same code
+        int e_list[3] = '{432, 864, 1728};
+        ready_percent = 100;
+        foreach (e_list[k]) begin
+          real noise_sum;
+          int full_cycles;
+          noise_sum = 0.0;
+          start_job(make_job(40, e_list[k], 8, LLR_CLEAN));
+          drain();
+          full_cycles = last_cycles;
+          for (int c = 0; c < 40; c++) begin
+            job = make_job(40, e_list[k], 8, LLR_NOISE);
+            job.threshold = AbandonDefault;
+            start_job(job);
+            drain();
+            noise_sum += real'(last_cycles);
+          end
+          $display("ENGINE noise N=512 K=64 E=%0d L=8: %0.1f%% of a full decode (%0.1f / %0d cycles, start to verdict, 40 frames)",
+                   e_list[k], 100.0 * noise_sum / 40.0 / real'(full_cycles), noise_sum / 40.0,
+                   full_cycles);
+        end
+      end
       "bench": begin
         int worst;
         worst = 0;
