@@ -1018,8 +1018,8 @@ Measured figures
      - 3 at most
      - none
    * - Noise-only decode at the default threshold, start to verdict, as a
-       share of the full decode of the same code (``noise`` test, 40 frames
-       per level), E = 432, 864 and 1,728
+       share of the full decode of the same code (``noise`` test, seed 1,
+       40 frames per level), E = 432, 864 and 1,728
      - 47.5%, 41.0% and 46.0%
      - at most 45%
 
@@ -1036,7 +1036,7 @@ up to 24 cycles after the stopping node's last survivors (11 to the stop
 pulse by the table above, and at most 13 more in this test), and the RTL
 takes about 8 cycles between nodes where the cycle count of
 `Decode cycle count`_ budgets the descent alone. The 40 frames per level are
-also a small sample.
+also a small sample, and seed 2 gives 47.6%, 45.7% and 42.5%.
 
 Cycles per list step, from a node's first candidates to its last survivors,
 over the ``cover`` test (seed 1):
