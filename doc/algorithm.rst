@@ -1031,10 +1031,11 @@ end later than 9 cycles after a stop.
 
 The ``noise`` test measures the engine alone, so its shares leave out the
 front end and the result write. They are above the model's figures of
-`Metric abandonment`_ for two reasons. A stopped decode reaches its verdict
-up to 24 cycles after the stopping node's last survivors (11 to the stop
-pulse by the table above, and at most 13 more in this test), and the RTL
-takes about 8 cycles between nodes where the cycle count of
+`Metric abandonment`_, and two costs that the model's count leaves out are
+the likely cause, though no run has split them out. A stopped decode reaches
+its verdict up to 24 cycles after the stopping node's last survivors (11 to
+the stop pulse by the table above, and at most 13 more in this test), and
+the RTL takes about 8 cycles between nodes where the cycle count of
 `Decode cycle count`_ budgets the descent alone. The 40 frames per level are
 also a small sample, and seed 2 gives 47.6%, 45.7% and 42.5%.
 
