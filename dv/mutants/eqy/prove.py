@@ -4,6 +4,7 @@ import argparse
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -12,7 +13,8 @@ import rows as table  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 HERE = pathlib.Path(__file__).parent
-TIMEOUT = 3600
+# bound on one proof in seconds; the slowest takes about a fifth of it on two cores
+TIMEOUT = int(os.environ.get("EQY_TIMEOUT", "1800"))
 
 
 def file_list(tree, unit):
@@ -22,7 +24,7 @@ def file_list(tree, unit):
                       "-F " + str(rtl / unit / (unit + ".f"))]) + "\n"
 
 
-def prove(row, work):
+def prove(row, work, jobs=2, timeout=TIMEOUT):
     ident, unit = row[:2]
     config = HERE / (ident + ".eqy")
     if not config.exists():
@@ -40,20 +42,29 @@ def prove(row, work):
     (place / "gold.f").write_text(file_list(ROOT, unit))
     (place / "gate.f").write_text(file_list(gate, unit))
     shutil.copy2(config, place / config.name)
+    for harness in HERE.glob(ident + "_*.sv"):
+        shutil.copy2(harness, place / harness.name)
 
-    # eqy runs yosys from its own working directory, where the .f lists are
+    # eqy runs yosys from its own working directory, where the .f lists are. a proof that
+    # runs out of time is stopped with every solver it started, and counts as not proved
     env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
+    log = place / "eqy.txt"
     try:
-        run = subprocess.run(["eqy", "-f", "-j", "2", config.name], cwd=place, env=env,
-                             capture_output=True, text=True, timeout=TIMEOUT)
+        with log.open("w") as sink:
+            run = subprocess.Popen(["eqy", "-f", "-j", str(jobs), config.name], cwd=place,
+                                   env=env, stdout=sink, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+            try:
+                run.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(run.pid, signal.SIGKILL)
+                run.wait()
+                return "time-out after %d s, see %s" % (timeout, log)
     except FileNotFoundError:
         return "eqy not found"
-    except subprocess.TimeoutExpired:
-        return "time-out"
-    output = run.stdout + run.stderr
-    (place / "eqy.txt").write_text(output)
+    output = log.read_text(errors="replace")
     if run.returncode != 0:
-        return "eqy exit %d, see %s" % (run.returncode, place / "eqy.txt")
+        return "eqy exit %d, see %s" % (run.returncode, log)
     if "Successfully proved designs equivalent" not in output or "DONE (PASS" not in output:
         return "no equivalence verdict, see %s" % (place / "eqy.txt")
     return None
@@ -62,6 +73,9 @@ def prove(row, work):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants-eqy"))
+    parser.add_argument("--jobs", type=int,
+                        default=int(os.environ.get("JOBS") or len(os.sched_getaffinity(0))))
+    parser.add_argument("--timeout", type=int, default=TIMEOUT)
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -83,7 +97,7 @@ def main():
         if ident not in rows:
             reason = "no such row"
         else:
-            reason = prove(rows[ident], work)
+            reason = prove(rows[ident], work, args.jobs, args.timeout)
         if reason:
             failed += 1
             print("EQY %s NOT PROVED (%s)" % (ident, reason), flush=True)
