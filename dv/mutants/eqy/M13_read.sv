@@ -4,8 +4,8 @@ module gal_srch_cand_read
     input logic clk,
     input logic rst_n,
 
-    input logic            front_cand_fetch_valid,
-    input gal_srch_job_t   front_cand_job,
+    input logic          front_cand_fetch_valid,
+    input gal_srch_job_t front_cand_job,
 
     output logic cand_top_list_bad,
     output logic cand_top_list_err_read,
