@@ -13,6 +13,10 @@ RTL_F := rtl/gal.f
 # builds and test runs use every core unless told otherwise
 JOBS ?= $(shell nproc)
 
+# a unit testbench's code is mostly one large file, and the test stage runs several of them
+# side by side, so each unit build takes at most two jobs
+UNIT_JOBS ?= $(if $(filter 1,$(JOBS)),1,2)
+
 # generated C++ goes through ccache where the machine has it, so the mutant copies reuse the
 # objects of every file that their one changed line leaves alone
 ifneq ($(shell command -v ccache),)
@@ -29,6 +33,15 @@ TEST_TARGETS :=
 -include $(sort $(wildcard dv/unit/*/*.mk))
 -include dv/tb/tb.mk
 -include dv/mutants/mutants.mk
+
+# these testbenches take minutes to compile with optimization and seconds to run without it,
+# so they and their mutant copies are built at -O0 (OPT comes last on the compile lines of
+# Verilator's makefiles). the others run long enough that optimization pays for itself
+QUICK_OPT ?= -O0
+QUICK_BUILDS := $(DMA_BUILD)/obj/Vgal_dma_tb $(DMA_BUILD)/ram_array/Vgal_ram_tb \
+  $(DMA_BUILD)/ram_macros/Vgal_ram_tb $(HOST_BUILD)/Vgal_host_tb $(SRCH_BUILD)/obj/Vgal_srch_tb \
+  $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb
+$(QUICK_BUILDS): export OPT := $(QUICK_OPT)
 
 .PHONY: all lint lint-verilator lint-slang elab test synth pnr
 
@@ -47,7 +60,7 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.txt -s syn/elab.ys
 
 TEST_JOBS ?= $(JOBS)
-TEST_FIRST := test-top test-engine test-srch
+TEST_FIRST := test-top test-engine test-enc test-crc test-dma
 TEST_ORDER = $(foreach t,$(TEST_FIRST),$(filter $(t),$(TEST_TARGETS))) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 
 # targets run side by side, each into its own file, and are printed in order

@@ -37,7 +37,7 @@ $(MODEL_BUILD)/libgal_model.so: $(MODEL_SRC) $(MODEL_DIR)/gal_model_dpi.c $(MODE
 $(MODEL_BUILD)/dpi/Vgal_model_dpi_tb: $(MODEL_DIR)/tools/gal_model_dpi_tb.sv \
   $(MODEL_DIR)/gal_model_dpi.svh $(MODEL_DPI_SRC) $(MODEL_HDR)
 	@mkdir -p $(MODEL_BUILD)/dpi
-	$(MODEL_VERILATOR) --binary --timing --assert -Wall -j 2 \
+	$(MODEL_VERILATOR) --binary --timing --assert -Wall -j $(UNIT_JOBS) \
 	  -I$(MODEL_DIR) -CFLAGS "-I$(abspath $(MODEL_DIR)) -O1" \
 	  --top-module gal_model_dpi_tb --Mdir $(MODEL_BUILD)/dpi \
 	  $(MODEL_DIR)/tools/gal_model_dpi_tb.sv $(MODEL_DPI_SRC)

@@ -2,7 +2,7 @@ CONS_BUILD := $(BUILD)/cons
 CONS_SEEDS := 1 2 3
 CONS_CASES := dv/tests/cases/cons_pi.txt dv/tests/cases/cons_enc.txt
 CONS_C := dv/model/gal_model.c dv/model/gal_model_dpi.c
-CONS_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+CONS_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_cons_tb -Idv/model \
   -CFLAGS -I$(abspath dv/model)
 CONS_SRC := rtl/gal_pkg.sv -F rtl/common/common.f -F rtl/cons/cons.f dv/chk/gal_stream_chk.sv \

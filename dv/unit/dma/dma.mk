@@ -2,7 +2,7 @@ DMA_BUILD := $(BUILD)/dma
 DMA_TESTS := directed outstanding in_flight page gather gather_rate gather_latency read_errors \
   error_clients write_errors random reset stall stall_gather fairness
 DMA_SEEDS := 1 2 3
-DMA_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+DMA_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_dma_tb
 
 .PHONY: test-dma test-dma-ram
@@ -41,7 +41,7 @@ test-dma: $(DMA_BUILD)/obj/Vgal_dma_tb
 DMA_RAM_FILES := rtl/common/gal_ram_sp.sv rtl/common/gal_ram_1r1w.sv \
   dv/chk/gal_ram_1r1w_chk.sv dv/unit/dma/gal_ram_tb_sp.sv dv/unit/dma/gal_ram_tb_1r1w.sv \
   dv/unit/dma/gal_ram_tb.sv
-DMA_RAM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+DMA_RAM_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_ram_tb
 
 $(DMA_BUILD)/ram_array/Vgal_ram_tb: $(DMA_RAM_FILES)

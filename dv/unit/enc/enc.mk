@@ -1,7 +1,7 @@
 ENC_BUILD := $(BUILD)/enc
 ENC_SEEDS := 1 2
 ENC_CASES := $(ENC_BUILD)/cases.txt
-ENC_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+ENC_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_enc_tb
 ENC_SRC := rtl/gal_pkg.sv -F rtl/common/common.f -F rtl/enc/enc.f dv/chk/gal_stream_chk.sv \
   dv/chk/gal_enc_chk.sv dv/unit/enc/gal_enc_tb.sv dv/unit/enc/gal_enc_tb_bind.sv

@@ -10,7 +10,7 @@ TEST_TARGETS += test-host
 
 $(HOST_BUILD)/Vgal_host_tb: $(HOST_SOURCES)
 	@mkdir -p $(HOST_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  --x-initial unique --x-assign unique \
 	  --top-module gal_host_tb -Mdir $(HOST_BUILD) -o Vgal_host_tb \
 	  $(HOST_RTL) -F rtl/host/host.f dv/chk/gal_stream_chk.sv \

@@ -1,7 +1,7 @@
 SORT_BUILD := $(BUILD)/sort
 SORT_TESTS := directed random backtoback reset
 SORT_SEEDS := 1 2
-SORT_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+SORT_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_sort_tb
 
 .PHONY: test-sort

@@ -4,7 +4,7 @@ SRCH_TESTS := decode_basic decode_overlap gather_error write_error bad_code abor
   abort_staged abort_decode abort_write abort_at_accept abort_verdict search_basic search_sizes \
   search_bad_list search_abort search_full search_abort_list search_abort_sizes search_carry \
   search_random random reset idle_after
-SRCH_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+SRCH_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_srch_tb
 
 .PHONY: test-srch
