@@ -2,11 +2,12 @@
 
 MUTANT_JOBS ?= $(JOBS)
 
+# the rows of the units in units.txt, and the equivalence proofs of their waived rows
 mutants:
 	MUTANT_JOBS=$(MUTANT_JOBS) python3 dv/mutants/run.py
 
-# rows waived as equivalent are proved here, gate being a copy of rtl/ with the row applied
+# the proofs alone, gate being a copy of rtl/ with the row applied
 .PHONY: mutants-eqy
 
 mutants-eqy:
-	python3 dv/mutants/eqy/prove.py --work $(BUILD)/mutants-eqy
+	python3 dv/mutants/eqy/prove.py --work $(BUILD)/mutants-eqy --jobs $(JOBS)

@@ -13,15 +13,22 @@ import time
 
 import rows as table
 
+sys.path.insert(0, str(pathlib.Path(__file__).with_name("eqy")))
+import prove  # noqa: E402
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).parent
 WORK = pathlib.Path(os.environ.get("MUTANT_WORK", ROOT / "build" / "mutants")).resolve()
+EQY_WORK = WORK.parent / "mutants-eqy"
 TIMEOUT = 1200
-SLOW_TESTS = ["test-engine", "test-srch", "test-enc", "test-cons", "test-dma"]
+SLOW_TESTS = ["test-engine", "test-dma", "test-enc", "test-host", "test-srch", "test-crc"]
 WAIVED_MAX = 2
 
-units = set(sys.argv[1:])
-if not units:
+# arguments are unit names or row ids; without any, the units of units.txt
+picks = set(sys.argv[1:])
+units = {p for p in picks if not re.fullmatch(r"M\d+", p)}
+idents = picks - units
+if not picks:
     for line in (HERE / "units.txt").read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if line:
@@ -30,14 +37,14 @@ if not units:
 rows = table.load()
 
 
-# a row waived as equivalent needs its eqy config beside the table, and make mutants-eqy
-# must prove it. other waivers are counted against the limit.
+# a row waived as equivalent needs its eqy config beside the table, and its proof runs with
+# the rows. other waivers are counted against the limit.
 def proved_equivalent(row):
     return row[9].startswith("equivalent") and (HERE / "eqy" / (row[0] + ".eqy")).exists()
 
 
 unproved = [r[0] for r in rows if r[9] and not proved_equivalent(r)]
-rows = [r for r in rows if r[1] in units]
+rows = [r for r in rows if r[1] in units or r[0] in idents]
 if not rows:
     print("no mutant rows for the listed units")
     sys.exit(1)
@@ -60,8 +67,8 @@ def expire(run, expired):
 # the first failing test line kills the row, so the rest of its test is not run.
 # a row that runs out of time has no result, whatever it printed
 def run_test(copy, test):
-    run = subprocess.Popen(["make", "--no-print-directory", test], cwd=copy, text=True,
-                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+    run = subprocess.Popen(["make", "--no-print-directory", "MUTANT_COPY=1", test], cwd=copy,
+                           text=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                            start_new_session=True)
     expired = threading.Event()
     timer = threading.Timer(TIMEOUT, expire, [run, expired])
@@ -76,11 +83,12 @@ def run_test(copy, test):
                 break
     timer.cancel()
     run.stdout.close()
-    run.wait()
+    _, _, usage = os.wait4(run.pid, 0)
     stop(run)
+    cpu = usage.ru_utime + usage.ru_stime
     if expired.is_set() and "FAIL" not in verdicts:
-        return []
-    return verdicts
+        return [], cpu
+    return verdicts, cpu
 
 
 def run_row(row):
@@ -99,11 +107,11 @@ def run_row(row):
 
     if not table.apply(row, copy):
         shutil.rmtree(copy, ignore_errors=True)
-        return row, "ERROR line no longer matches the table", 0
+        return row, "ERROR line no longer matches the table", (0, 0)
 
-    verdicts = run_test(copy, test)
+    verdicts, cpu = run_test(copy, test)
     shutil.rmtree(copy, ignore_errors=True)
-    seconds = time.monotonic() - start
+    seconds = (time.monotonic() - start, cpu)
     if "FAIL" in verdicts:
         return row, "killed", seconds
     if verdicts:
@@ -113,7 +121,17 @@ def run_row(row):
     return row, "ERROR no test result (build failure, crash or time-out)", seconds
 
 
-# rows of the longest tests start first
+# with MUTANT_EQY=read the verdicts of an earlier make mutants-eqy are read, not proved again
+def prove_row(row):
+    start = time.monotonic()
+    if os.environ.get("MUTANT_EQY") == "read":
+        reason = prove.verdict(row[0], EQY_WORK)
+    else:
+        reason = prove.prove(row, EQY_WORK, jobs=1)
+    return row[0], reason, time.monotonic() - start
+
+
+# proofs and the rows of the longest builds start first
 def cost(row):
     return SLOW_TESTS.index(row[8]) if row[8] in SLOW_TESTS else len(SLOW_TESTS)
 
@@ -123,23 +141,37 @@ killed = 0
 equivalent = 0
 jobs = int(os.environ.get("MUTANT_JOBS") or len(os.sched_getaffinity(0)))
 with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    proofs = [pool.submit(prove_row, row) for row in rows if proved_equivalent(row)]
+    tests = [pool.submit(run_row, row) for row in sorted(rows, key=cost)]
+    proved = {}
+    for future in proofs:
+        ident, reason, seconds = future.result()
+        proved[ident] = reason
+        print(f"EQY {ident} " + (f"NOT PROVED ({reason})" if reason else "PROVED")
+              + f" ({seconds:.0f} s)", flush=True)
     done = {}
-    for future in [pool.submit(run_row, row) for row in sorted(rows, key=cost)]:
+    for future in tests:
         row, outcome, seconds = future.result()
         done[row[0]] = (row, outcome, seconds)
     for row in rows:
         row, outcome, seconds = done[row[0]]
         ident, unit, path, number, kind, operator = row[:6]
+        if outcome == "survived, waived as equivalent":
+            if proved[ident]:
+                outcome = "ERROR survived, and its equivalence proof did not pass"
+            else:
+                outcome = "survived, proved equivalent"
         if outcome == "killed":
             killed += 1
-        elif outcome == "survived, waived as equivalent":
+        elif outcome == "survived, proved equivalent":
             equivalent += 1
         elif outcome != "waived survivor":
             bad += 1
-        print(f"{ident} {unit} {kind} {path}:{number} {operator} -> {outcome} ({seconds:.0f} s)",
-              flush=True)
+        print(f"{ident} {unit} {kind} {path}:{number} {operator} -> {outcome} "
+              f"({seconds[0]:.0f} s, {seconds[1]:.0f} s processor)", flush=True)
+    bad += sum(1 for reason in proved.values() if reason)
 
-print(f"mutants: {killed} killed of {len(rows)}, {equivalent} survivors waived as equivalent")
+print(f"mutants: {killed} killed of {len(rows)}, {equivalent} survivors proved equivalent")
 if len(unproved) > WAIVED_MAX:
     print(f"ERROR {len(unproved)} rows waived without an equivalence proof "
           f"({' '.join(unproved)}), at most {WAIVED_MAX} allowed")

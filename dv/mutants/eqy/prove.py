@@ -25,12 +25,31 @@ def file_list(tree, unit):
 
 
 def prove(row, work, jobs=2, timeout=TIMEOUT):
+    """Run the row's proof; None when it passed, else the reason. The verdict is also left
+    in the row's work folder for a mutant run that reads it instead of proving again."""
+    reason = attempt(row, work, jobs, timeout)
+    place = pathlib.Path(work) / row[0]
+    place.mkdir(parents=True, exist_ok=True)
+    (place / "verdict").write_text("PROVED\n" if reason is None else "NOT PROVED (%s)\n" % reason)
+    return reason
+
+
+def verdict(ident, work):
+    """The reason a finished proof did not pass, None when it passed."""
+    path = pathlib.Path(work) / ident / "verdict"
+    if not path.exists():
+        return "no verdict in %s" % path.parent
+    text = path.read_text().strip()
+    return None if text == "PROVED" else text
+
+
+def attempt(row, work, jobs, timeout):
     ident, unit = row[:2]
     config = HERE / (ident + ".eqy")
     if not config.exists():
         return "no eqy config"
 
-    place = work / ident
+    place = pathlib.Path(work) / ident
     if place.exists():
         shutil.rmtree(place)
     gate = place / "gate"
