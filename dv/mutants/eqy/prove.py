@@ -100,10 +100,12 @@ def main():
 
     rows = {fields[0]: fields for fields in table.load()}
 
-    # every config is run, and every row waived as equivalent must have one
-    ids = args.ids or sorted(p.stem for p in HERE.glob("*.eqy"))
-    missing = [i for i, r in rows.items()
-               if r[9].startswith("equivalent") and i not in ids and not args.ids]
+    # without ids, every row waived as equivalent is proved and must have a config. a config
+    # kept for a row with another waiver runs only when it is named
+    configs = {p.stem for p in HERE.glob("*.eqy")}
+    waived = sorted(i for i, r in rows.items() if r[9].startswith("equivalent"))
+    ids = args.ids or [i for i in waived if i in configs]
+    missing = [] if args.ids else [i for i in waived if i not in configs]
     if not ids:
         print("no eqy configs")
         return 1
