@@ -41,10 +41,6 @@ QUICK_OPT ?= -O0
 QUICK_BUILDS := $(DMA_BUILD)/obj/Vgal_dma_tb $(DMA_BUILD)/ram_array/Vgal_ram_tb \
   $(DMA_BUILD)/ram_macros/Vgal_ram_tb $(HOST_BUILD)/Vgal_host_tb $(SRCH_BUILD)/obj/Vgal_srch_tb \
   $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb
-
-# the mutant copies of the engine testbench are mostly killed by their first test, so they
-# are built at -O0 too
-QUICK_BUILDS += $(if $(MUTANT_COPY),$(ENGINE_BUILD)/obj/Vgal_engine_tb)
 $(QUICK_BUILDS): export OPT := $(QUICK_OPT)
 
 .PHONY: all lint lint-verilator lint-slang elab test synth pnr

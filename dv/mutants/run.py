@@ -67,7 +67,7 @@ def expire(run, expired):
 # the first failing test line kills the row, so the rest of its test is not run.
 # a row that runs out of time has no result, whatever it printed
 def run_test(copy, test):
-    run = subprocess.Popen(["make", "--no-print-directory", "MUTANT_COPY=1", test], cwd=copy,
+    run = subprocess.Popen(["make", "--no-print-directory", f"JOBS={COPY_JOBS}", test], cwd=copy,
                            text=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                            start_new_session=True)
     expired = threading.Event()
@@ -140,6 +140,9 @@ bad = 0
 killed = 0
 equivalent = 0
 jobs = int(os.environ.get("MUTANT_JOBS") or len(os.sched_getaffinity(0)))
+
+# rows run side by side, so each copy builds with at most two jobs
+COPY_JOBS = min(2, jobs)
 with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
     proofs = [pool.submit(prove_row, row) for row in rows if proved_equivalent(row)]
     tests = [pool.submit(run_row, row) for row in sorted(rows, key=cost)]

@@ -82,33 +82,74 @@ and writes 64 LLRs per cycle, a shape that no ASAP7 macro has.
 
 ## Build and test
 
-The CI command is
-
-```
-make lint test elab mutants
-```
+The CI command is `.ci/run`. It installs ccache with apt where the machine
+lacks it, and py3gpp and NumPy with pip, then runs `test` with `lint`,
+`elab` and `mutants-eqy` beside it, and `mutants` after it. A stage that
+fails fails the run, and the later stages still run.
 
 | target | what it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on `gal_top` |
 | `test` | every unit testbench, the model self-test and the top-level tests, on fixed seeds from random initial state with assertions on; a listed known failure is reported but does not fail the run, and a listed one that did not run fails it |
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
-| `mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each applied to a copy and run against its test |
+| `mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each applied to a copy and run against its unit's test until the first failing test line, and the proof of every row waived as equivalent |
+| `mutants-eqy` | the eqy proofs of the rows waived as equivalent, each stopped after 30 minutes (`EQY_TIMEOUT`); a proof that does not pass fails |
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold |
 | `synth [SYNTH_TOP=<module>]` | synthesis and pre-placement timing at the slow corner of the whole design or of one unit, with slack, cells and area per unit |
 | `pnr UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc` |
 | `cells-enc` | the cell count of gal_enc from a generic Yosys synthesis |
 
-A clean `.ci/run` on 8 cores took 27 minutes: lint 65 s, test 903 s,
-elab 222 s and mutants 431 s.
+In CI, `mutants` reads the verdicts that `mutants-eqy` left in
+`build/mutants-eqy` (`MUTANT_EQY=read`). Run alone, it proves them itself.
+New mutant rows are drawn with `dv/mutants/draw.py`, for example
+`--unit tree --count 2 --since <commit>` for two rows on the lines of
+gal_tree changed since that commit. Rows are only ever appended.
 
-Builds, test targets and mutant rows use every core (`JOBS`, default
-`nproc`). The top-level testbench is built once and shared by every
-top-level target. Its test code is one process of about 270,000 lines of
-generated C++, because Verilator inlines every task into it, so the files
-holding testbench processes are compiled without optimization
-(`dv/tb/tb_cxx.mk`).
+### CI time
+
+Builds, test targets, proofs and mutant rows take their job count from
+`JOBS`, which defaults to `nproc`, so a run under `taskset -c 0,1` uses two.
+A unit testbench build takes at most two jobs, because the test stage runs
+several side by side. The top-level testbench is built once and shared by
+every top-level target. Its test code is one process of about 270,000 lines
+of generated C++, because Verilator inlines every task into it, so the
+files holding testbench processes are compiled without optimization
+(`dv/tb/tb_cxx.mk`). Verilating it takes about 650 s on one core, which is
+the longest serial step of the run.
+
+The gal_dma, gal_host, gal_srch and gal_enc testbenches and their mutant
+copies are compiled at `-O0`, because with optimization they take minutes
+to compile and seconds to run. The others keep Verilator's `-Os`, where the
+slower runs would cost more than the compile saves. Generated C++ goes
+through ccache (`build/ccache`), so a mutant copy recompiles only the files
+its changed line alters. Most of a unit's code is one file whose
+declarations change with the mutant, so the saving is small except for the
+engine testbench, whose code is split into many files.
+
+The table gives processor time (user and system) per stage, measured with
+`JOBS=2` on a loaded machine, before and after the build and scheduling
+changes above. Builds start from an empty cache, and mutant rows from the
+cache that the unit builds left. A mutant row is one copy's build and its
+test up to the first failing line.
+
+| stage | before (s) | after (s) | measured with |
+|---|---|---|---|
+| `lint` | 51 | 51 | `make lint` |
+| `elab` | 172 | 172 | `make elab` |
+| `test` | 2,334 | 2,059 | each binary and each `test-*` target alone; the top level is 648 s of Verilator, 405 s of C++ and 152 s of cases and runs |
+| `mutants-eqy` | not in CI | 1,224 | `make mutants-eqy [MUTANT_ROWS=<row>]` (M05 549, M06 548, M13 68, M15 59) |
+| `mutants` | 3,317 | 2,323 | `make mutants MUTANT_ROWS=<row>` for one row of every unit, times three rows, six for the engine; after: gal_dma 47, gal_crc 62, gal_sort 38, gal_host 12, gal_srch 28, gal_enc 40, gal_rrec 39, gal_cons 28 and engine 240 (M22, with the engine objects in the cache, as the test stage leaves them); before: gal_dma 199, gal_host, gal_srch and gal_enc estimated from their unit's build and run, the others as after |
+
+From these figures, a run takes an estimated 49 minutes on two cores and
+19 minutes on eight, against 51 and 23 minutes before. The proofs, new in
+CI, take 10 of the 49 minutes. On two cores the time is the processor
+total of each group of stages that run together, over two, because no step
+is longer than the rest of its group. On eight, the test stage waits for
+the top-level Verilator step and the mutant stage for its longest row.
+Neither estimate was checked by a timed `.ci/run` on an idle machine. A
+clean `.ci/run` on 8 cores before these changes took 27 minutes (lint 65 s,
+test 903 s, elab 222 s and mutants 431 s).
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
 and py3gpp 0.6.0 (installed by `.ci/run`). py3gpp 0.6.0 lacks N selection,
@@ -184,13 +225,17 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   gal_dma_rd's bookkeeping block.
 - The one-read-one-write RAM checker is compiled by the top-level, gal_dma
   and RAM testbenches, not by gal_cons's own testbench.
-- Mutants: 24 of the 30 rows are killed by their tests. M05, M06, M09 and
-  M15 survive and are proved equivalent by `make mutants-eqy`, which is not
-  part of CI. M09's line moved when gal_crc gained the abandonment rule, and
-  its proof was not run again. M13 (a reset value that every list fetch
-  overwrites before it is read) and M19 (gal_tree's drain-state busy term,
-  which only matters for an f/g operation left by an abort) are waived
-  without a proof. M10 left the table because the encoder's banked read
-  removed its line, and M32 replaced it.
+- Mutants: in the last full `make mutants` run, 24 of the 30 rows were
+  killed by their tests. M05, M06, M13 and M15 survive and are proved
+  equivalent by `make mutants-eqy`, which now runs in CI. M13 is proved
+  through a harness (`dv/mutants/eqy/M13_read.sv`) that compares the list
+  error flag as gal_srch reads it, together with the list done flag, from
+  the state after reset. M09 and M19 are waived without a proof, which is
+  the limit of two. M09's proof no longer finishes in CI time since gal_crc
+  gained the abandonment rule. On two jobs of a loaded machine it cleared
+  594 of its 3,892 partitions in 14 minutes with pdr first, and 420 in 11
+  minutes with sat first, and both runs were stopped. M19 is gal_tree's drain-state busy term, which only matters
+  for an f/g operation left by an abort. M10 left the table because the
+  encoder's banked read removed its line, and M32 replaced it.
 - No coverage or formal targets run in CI yet. gal_srch has a bounded proof
   at depth 24 (`make formal-srch`) that is not part of CI.
