@@ -227,15 +227,16 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   and RAM testbenches, not by gal_cons's own testbench.
 - Mutants: in the last full `make mutants` run, 24 of the 30 rows were
   killed by their tests. M05, M06, M13 and M15 survive and are proved
-  equivalent by `make mutants-eqy`, which now runs in CI. M13 is proved
-  through a harness (`dv/mutants/eqy/M13_read.sv`) that compares the list
-  error flag as gal_srch reads it, together with the list done flag, from
-  the state after reset. M09 and M19 are waived without a proof, which is
-  the limit of two. M09's proof no longer finishes in CI time since gal_crc
+  equivalent by `make mutants-eqy`, which runs in CI. M13 is proved through
+  a harness (`dv/mutants/eqy/M13_read.sv`) that compares the list error
+  flag as gal_srch reads it, together with the list done flag, from the
+  state after reset. M09 and M19 are waived without a proof, which is the
+  limit of two. M09's proof no longer finishes in CI time since gal_crc
   gained the abandonment rule. On two jobs of a loaded machine it cleared
-  594 of its 3,892 partitions in 14 minutes with pdr first, and 420 in 11
-  minutes with sat first, and both runs were stopped. M19 is gal_tree's drain-state busy term, which only matters
-  for an f/g operation left by an abort. M10 left the table because the
-  encoder's banked read removed its line, and M32 replaced it.
+  594 of its 3,892 partitions in about 15 minutes with pdr first, and 420
+  in about 10 minutes with sat first, and both runs were stopped. M19 is
+  gal_tree's drain-state busy term, which only matters for an f/g operation
+  left by an abort. M10 left the table because the encoder's banked read
+  removed its line, and M32 replaced it.
 - No coverage or formal targets run in CI yet. gal_srch has a bounded proof
   at depth 24 (`make formal-srch`) that is not part of CI.
