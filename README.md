@@ -234,7 +234,9 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   limit of two. M09's proof no longer finishes in CI time since gal_crc
   gained the abandonment rule. On two jobs of a loaded machine it cleared
   594 of its 3,892 partitions in about 15 minutes with pdr first, and 420
-  in about 10 minutes with sat first, and both runs were stopped. M19 is
+  in about 10 minutes with sat first, and both runs were stopped. With
+  every signal collected into one partition, pdr was still undecided when
+  it was stopped after 25 minutes. M19 is
   gal_tree's drain-state busy term, which only matters for an f/g operation
   left by an abort. M10 left the table because the encoder's banked read
   removed its line, and M32 replaced it.
