@@ -29,6 +29,7 @@ TEST_TARGETS :=
 -include $(sort $(wildcard dv/unit/*/*.mk))
 -include dv/tb/tb.mk
 -include dv/mutants/mutants.mk
+include dv/cov/cov.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth pnr
 
@@ -54,6 +55,7 @@ TEST_ORDER = $(foreach t,$(TEST_FIRST),$(filter $(t),$(TEST_TARGETS))) $(filter-
 test:
 	@mkdir -p $(BUILD)/test
 	@rm -f $(BUILD)/test/*.out $(BUILD)/test/*.seconds
+	@rm -rf $(COV_DATA)
 	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  'start=$$(date +%s); \
 	  $(MAKE) --no-print-directory {} > $(BUILD)/test/{}.out 2>&1 || echo "TEST {} FAIL (target exited non-zero)" >> $(BUILD)/test/{}.out; \

@@ -46,12 +46,14 @@ DMA_RAM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-styl
 
 $(DMA_BUILD)/ram_array/Vgal_ram_tb: $(DMA_RAM_FILES)
 	@mkdir -p $(DMA_BUILD)
-	$(VERILATOR) $(DMA_RAM_VFLAGS) --Mdir $(DMA_BUILD)/ram_array $(DMA_RAM_FILES) \
+	$(VERILATOR) $(DMA_RAM_VFLAGS) $(call cov_vflags,dma_ram_array,gal_ram_tb) \
+	  --Mdir $(DMA_BUILD)/ram_array $(DMA_RAM_FILES) \
 	  > $(DMA_BUILD)/ram_array.txt 2>&1 || { tail -40 $(DMA_BUILD)/ram_array.txt; exit 1; }
 
 $(DMA_BUILD)/ram_macros/Vgal_ram_tb: $(DMA_RAM_FILES) $(wildcard rtl/common/gal_ram_*.sv) $(wildcard rtl/common/macros/*)
 	@mkdir -p $(DMA_BUILD)
-	$(VERILATOR) $(DMA_RAM_VFLAGS) +define+GAL_ASAP7_MACROS --Mdir $(DMA_BUILD)/ram_macros \
+	$(VERILATOR) $(DMA_RAM_VFLAGS) $(call cov_vflags,dma_ram_macros,gal_ram_tb) \
+	  +define+GAL_ASAP7_MACROS --Mdir $(DMA_BUILD)/ram_macros \
 	  -F rtl/common/macros/macros.f -F rtl/common/ram_macro.f $(DMA_RAM_FILES) \
 	  > $(DMA_BUILD)/ram_macros.txt 2>&1 || { tail -40 $(DMA_BUILD)/ram_macros.txt; exit 1; }
 

@@ -20,13 +20,13 @@ $(ENC_CASES): dv/py/enc_ref.py
 
 $(ENC_BUILD)/obj/Vgal_enc_tb: $(ENC_DEPS)
 	@mkdir -p $(ENC_BUILD)
-	$(VERILATOR) $(ENC_VFLAGS) --Mdir $(ENC_BUILD)/obj $(ENC_SRC) > $(ENC_BUILD)/build.txt 2>&1 \
+	$(VERILATOR) $(ENC_VFLAGS) $(call cov_vflags,enc,gal_enc_tb) --Mdir $(ENC_BUILD)/obj $(ENC_SRC) > $(ENC_BUILD)/build.txt 2>&1 \
 	  || { tail -40 $(ENC_BUILD)/build.txt; exit 1; }
 
 # the same bench against the shipped gal_cons instead of the stand-in
 $(ENC_BUILD)/cons/Vgal_enc_tb: $(ENC_DEPS) rtl/cons/cons.f $(wildcard rtl/cons/*.sv)
 	@mkdir -p $(ENC_BUILD)
-	$(VERILATOR) $(ENC_VFLAGS) +define+ENC_TB_REAL_CONS --Mdir $(ENC_BUILD)/cons $(ENC_SRC) \
+	$(VERILATOR) $(ENC_VFLAGS) $(call cov_vflags,enc_cons,gal_enc_tb) +define+ENC_TB_REAL_CONS --Mdir $(ENC_BUILD)/cons $(ENC_SRC) \
 	  $(ENC_CONS_SRC) > $(ENC_BUILD)/build_cons.txt 2>&1 || { tail -40 $(ENC_BUILD)/build_cons.txt; exit 1; }
 
 # a run that stops early prints no pass line, so it fails

@@ -11,7 +11,7 @@ TEST_TARGETS += test-host
 $(HOST_BUILD)/Vgal_host_tb: $(HOST_SOURCES)
 	@mkdir -p $(HOST_BUILD)
 	$(VERILATOR) --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-initial unique --x-assign unique \
+	  --x-initial unique --x-assign unique $(call cov_vflags,host,gal_host_tb) \
 	  --top-module gal_host_tb -Mdir $(HOST_BUILD) -o Vgal_host_tb \
 	  $(HOST_RTL) -F rtl/host/host.f dv/chk/gal_stream_chk.sv \
 	  dv/chk/gal_host_chk.sv dv/unit/host/gal_host_tb.sv > $(HOST_BUILD)/build.txt 2>&1 \

@@ -85,13 +85,14 @@ and writes 64 LLRs per cycle, a shape that no ASAP7 macro has.
 The CI command is
 
 ```
-make lint test elab mutants
+make lint test coverage elab mutants
 ```
 
 | target | what it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on `gal_top` |
 | `test` | every unit testbench, the model self-test and the top-level tests, on fixed seeds from random initial state with assertions on; a listed known failure is reported but does not fail the run, and a listed one that did not run fails it |
+| `coverage` | merges the line, branch and cover-point data that `test` left in `build/cov/data` and fails when a unit of `rtl/` has under 90% of its lines or branches, a run left no data, a line of the data is not understood or a cover point of `dv/tb/gal_tb_cover.sv` was never hit; lines left out are listed with their reasons in `dv/cov/exclusions.txt` |
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each applied to a copy and run against its test |
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
