@@ -232,6 +232,11 @@ module gal_tb;
       .rready (m_axi_rready)
   );
 
+  gal_tb_cover u_cover (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
 `include "gal_tb_host.svh"
 `include "gal_tb_decode.svh"
 `include "gal_tb_decode_full.svh"

@@ -2,7 +2,8 @@ TB_DIR := $(BUILD)/tb
 TB_OBJ := $(TB_DIR)/obj
 TB_BIN := $(TB_OBJ)/Vgal_tb
 TB_CASES := $(TB_DIR)/cases
-TB_SRC := dv/tb/gal_tb_pkg.sv dv/tb/gal_tb_axi_mem.sv dv/tb/gal_tb_axi_mon.sv dv/tb/gal_tb.sv
+TB_SRC := dv/tb/gal_tb_pkg.sv dv/tb/gal_tb_axi_mem.sv dv/tb/gal_tb_axi_mon.sv dv/tb/gal_tb_cover.sv \
+	dv/tb/gal_tb.sv
 TB_INC := $(wildcard dv/tb/*.svh) dv/model/gal_model_dpi.svh
 TB_CHK := $(sort $(wildcard dv/chk/*.sv))
 TB_C := $(filter-out dv/model/tools/%,$(sort $(wildcard dv/model/*.c)))
@@ -51,7 +52,7 @@ $(TB_BIN): $(TB_SRC) $(TB_INC) $(TB_CHK) $(TB_C) $(shell find rtl -name '*.sv' -
 	@mkdir -p $(TB_OBJ)
 	$(VERILATOR) --cc --exe --main --timing --assert -j $(TB_JOBS) --output-split 20000 \
 	  --output-split-cfuncs 2000 --output-groups 0 --x-initial unique --x-assign unique \
-	  -Wno-fatal --top-module gal_tb -Mdir $(TB_OBJ) -o Vgal_tb \
+	  -Wno-fatal $(call cov_vflags,top,gal_tb) --top-module gal_tb -Mdir $(TB_OBJ) -o Vgal_tb \
 	  -Idv/tb -Idv/model -CFLAGS "-I$(CURDIR)/dv/model" \
 	  -F $(RTL_F) $(TB_CHK) $(TB_SRC) $(addprefix $(CURDIR)/,$(TB_C)) > $(TB_DIR)/build.txt 2>&1 \
 	  || (tail -40 $(TB_DIR)/build.txt; exit 1)
