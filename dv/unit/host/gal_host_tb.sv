@@ -667,6 +667,19 @@ module gal_host_tb;
     test_end();
   endtask
 
+  // writes that the register map refuses or ignores
+  task automatic test_register_writes();
+    test_begin("register_writes");
+    wr_expect_resp(12'h038, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+    rd_expect(12'h038, 0, AXI_RESP_SLVERR);
+    wr_expect_resp(ring_reg(1, 5'h1C), 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+    wr(ring_reg(1, RingRegHead), 32'h5);
+    rd_expect(ring_reg(1, RingRegHead), 0);
+    wr(ring_reg(1, RingRegStatus), 32'h3);
+    rd_expect(ring_reg(1, RingRegStatus), 0);
+    test_end();
+  endtask
+
   task automatic test_decode_flow();
     gal_cpl_t records[$];
     logic [31:0] data;
@@ -1007,6 +1020,11 @@ module gal_host_tb;
     rd_expect(RegIrqStatus, 32'h2);
     rd_expect(RegCplTail, 0);
     rd_expect(RegJobsDone, 0);
+    begin
+      logic [1:0] resp;
+      reg_write(RegIrqStatus, 32'h3, resp, 4'b1110);
+    end
+    rd_expect(RegIrqStatus, 32'h2);
     wr(RegIrqStatus, 2);
     wr(RegStatus, 1);
     cpl_collect(3, records);
@@ -1357,6 +1375,8 @@ module gal_host_tb;
 
     reset_block();
     test_registers();
+    reset_block();
+    test_register_writes();
     reset_block();
     test_decode_flow();
     reset_block();
