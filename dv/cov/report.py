@@ -10,6 +10,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 UNITS = ["host", "dma", "srch", "rrec", "cons", "tree", "node", "sort", "crc", "enc", "common",
          "top"]
+# gal_top and gal_pkg hold instances, wiring and types only, so Verilator gives them no points
+WIRING_ONLY = {"top"}
 TARGET = 90.0
 COVER_FILE = "dv/tb/gal_tb_cover.sv"
 # arms of if, else and case statements are line points of their own kind
@@ -162,6 +164,9 @@ for unit in UNITS:
     line_hit, line_total, arm_hit, arm_total = totals[unit]
     line_pct = percent(line_hit, line_total)
     arm_pct = percent(arm_hit, arm_total)
+    if unit in WIRING_ONLY and line_total == 0 and arm_total == 0:
+        print(f"{unit:8} {'no points':>15} {'':6} {'no points':>15}")
+        continue
     print(f"{unit:8} {line_hit:>7} of {line_total:<5} {line_pct:6.1f} {arm_hit:>7} of "
           f"{arm_total:<5} {arm_pct:6.1f}")
     if line_total == 0 or arm_total == 0:
