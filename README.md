@@ -111,6 +111,50 @@ generated C++, because Verilator inlines every task into it, so the files
 holding testbench processes are compiled without optimization
 (`dv/tb/tb_cxx.mk`).
 
+### Coverage
+
+Every testbench is built with Verilator line coverage and user cover points,
+and each run writes its own data file to `build/cov/data`, named after the
+testbench, the test and the seed. `make coverage` merges these files with
+`verilator_coverage` and checks each unit, a unit being one directory of
+`rtl/` (`rtl/gal_pkg.sv` counts with `rtl/top/`). Points are counted without
+their instance path, so a line is covered when any instance reached it in any
+run. The line figure counts the source lines of Verilator's line points. The
+branch figure counts branch arms: each `if`, `else if`, `else` and case item,
+the missing `else` of an `if`, and both sides of every `?:`. Verilator 5.052
+reports the first four as line points of kind `if`, `elsif`, `else` and
+`case`, and the others as branch points. Every line and arm that no run
+reached is listed in `build/cov/uncovered.txt`. `gal_top` and `gal_pkg` hold
+instances, wiring and types only, so they have no points. `make COV=0` builds
+the testbenches without coverage, and `make mutants` builds its copies that
+way.
+
+The cover points of the top-level tests are in `dv/tb/gal_tb_cover.sv`. Each
+bin is reported by name with its hit count, and a bin that was never hit
+fails `make coverage`.
+
+| group | sampled at | bins |
+|---|---|---|
+| `node_cg` | every node start of the list engine | node class x size 8, 16, 32 x L = 1, 2, 4, 8 (108) |
+| `search_cg` | every aggregation level in the candidate list of a SEARCH job that completed with STATUS_OK | level x a duplicate entry at that level x one or two payload sizes x a hit at that level x abandonment threshold zero or not (80) |
+| `abort_cg` | every job that completed with STATUS_ABORTED | phase of the job when its ring's abort started (17) |
+| `encode_cg` | every construction request of an ENCODE job | rate-matching mode x code (11) |
+| `host_cpl_cg` | every completion record that the host model collects | ring (4), status (5) |
+| `host_priority_cg` | every dispatch | ring r dispatched ahead of an older job of a ring s > r for the same engine (6) |
+| `host_irq_cg` | every rising edge of `irq` | COAL_COUNT of 1 reached, COAL_COUNT above 1 reached, COAL_TIMER reached with fewer completions pending |
+
+The abort phases of DECODE and SEARCH are queued (completed with tag 0, so
+the descriptor was never read), held (read but never dispatched), staged (the
+second job at the decoder), front end (no decode of the job has started),
+decoding and result write (after a verdict). The ENCODE phases are queued,
+held, payload read (before the construction request), construction (up to the
+last mask beat) and output. The ENCODE code is CRC6 with three parity-check
+bits, the same with the minimum-weight parity-check bit, CRC11 with one
+segment or CRC11 with two segments. CRC6 always has the parity-check bits and
+is never segmented, so these are not crossed. Shortening with the
+minimum-weight bit is left out because it needs K/E above 7/16 and
+E - K + 3 above 192 with K at most 25.
+
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
 and py3gpp 0.6.0 (installed by `.ci/run`). py3gpp 0.6.0 lacks N selection,
 pre-freezing, puncturing and shortening, rate recovery, parity-check bits,
