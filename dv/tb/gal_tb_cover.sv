@@ -47,7 +47,7 @@ module gal_tb_cover
   int priority_pair;
   int irq_cause;
 
-  // node class x size x list size, from the node starts of the list engine
+  // node class x size x list size of every node that the list engine decodes
   covergroup node_cg;
     cp_class: coverpoint node_class {
       bins rate0 = {NODE_RATE0};
@@ -211,9 +211,10 @@ module gal_tb_cover
     return (opcode == OP_ENCODE) ? 1 : 0;
   endfunction
 
-  // list engine
+  // list engine, at the first LLR beat of each node, because tree_node_start marks only the
+  // first node of a decode
   always @(posedge clk) begin
-    if (rst_n && gal_tb.u_dut.tree_node_start) begin
+    if (rst_n && gal_tb.u_dut.tree_node_llr_valid && gal_tb.u_dut.tree_node_llr_first) begin
       node_class = int'(gal_tb.u_dut.tree_node_cmd.node_class);
       node_size = int'(gal_tb.u_dut.tree_node_cmd.level);
       node_list = int'(gal_tb.u_dut.tree_node_cmd.list_log2);
