@@ -787,6 +787,72 @@
     checks++;
   endtask
 
+  // ENCODE jobs aborted while held and unread with RUN off, then at the encoder in each phase
+  task automatic test_encode_abort();
+    logic [31:0] value;
+    job_t jobs[$];
+    string phase_name[3] = '{"payload read", "construction", "output"};
+    void'(load_encode_cases("encode_two_seg.txt"));
+    start(1'b1);
+    host_setup(3, 6, 1'b0);
+    start_service(1'b1);
+    for (int i = 0; i < 3; i++) begin
+      job_t job;
+      submit_encode(2, enc_cases[i], STATUS_ABORTED, job);
+      jobs.push_back(job);
+    end
+    do begin
+      reg_read(ring_reg(2, OffsetRingHead), value);
+    end while (value != 1);
+    wait_cycles(50);
+    for (int i = 1; i < 3; i++) begin
+      job_table[job_key(2, jobs[i].slot)].tag = 0;
+    end
+    reg_write(ring_reg(2, OffsetRingCtrl), 32'h3);
+    host_drain(20000);
+    reg_read(ring_reg(2, OffsetRingCtrl), value);
+    expect_equal("RING_CTRL(2) after the abort of held and unread jobs", value, 32'h1);
+    reg_write(OffsetCtrl, 32'h1);
+
+    // a job that finished before the abort reached it keeps STATUS_OK and is checked in full
+    for (int phase = 0; phase < 3; phase++) begin
+      job_t job;
+      enc_case_t item = enc_cases[phase];
+      int payload_bytes = (item.a + 7) / 8;
+      if (phase == 0) begin
+        bus_cfg.read_latency_min = 200;
+        bus_cfg.read_latency_max = 300;
+      end else if (phase == 2) begin
+        bus_cfg.write_latency_min = 300;
+        bus_cfg.write_latency_max = 400;
+      end
+      submit_encode(2, item, STATUS_ABORTED, job);
+      job_table[job_key(job.ring, job.slot)].alt_status = STATUS_OK;
+      case (phase)
+        0: wait_for("payload read issued", 0, job.src_lo, job.src_lo + 15, 20000);
+        1: wait_for("payload read", 1, job.src_lo + addr_t'((payload_bytes - 1) & ~15),
+                    job.src_lo + addr_t'(payload_bytes - 1), 20000);
+        default: wait_for("codeword write issued", 2, job.data_lo,
+                          job.data_lo + addr_t'((item.e + 7) / 8 - 1), 40000);
+      endcase
+      note($sformatf("encode abort in the %s phase", phase_name[phase]));
+      reg_write(ring_reg(2, OffsetRingCtrl), 32'h3);
+      host_drain(200_000);
+      reg_read(ring_reg(2, OffsetRingCtrl), value);
+      expect_equal("RING_CTRL(2) after the abort", value, 32'h1);
+      bus_random();
+
+      // the encoder serves the next jobs correctly
+      for (int j = 0; j < 2; j++) begin
+        job_t next;
+        submit_encode_at((j == 0) ? 2 : 0, enc_cases[(3 + 2 * phase + j) % enc_cases.size()], 1'b0,
+                         next);
+      end
+      host_drain(200_000);
+    end
+    engine_finish(10_000);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "search_bench": test_search_bench();
@@ -828,6 +894,7 @@
       "encode_odd_e": test_encode_odd_e();
       "encode_bus_error": test_encode_bus_error();
       "encode_latency": test_encode_latency();
+      "encode_abort": test_encode_abort();
       "desc_edges": test_desc_edges();
       "decode_full_clean": test_decode_full_clean();
       "decode_class_cover": test_decode_class_cover();

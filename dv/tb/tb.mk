@@ -21,7 +21,7 @@ TB_TESTS_DECODE := decode_clean decode_awgn decode_l1 decode_n32 decode_zero_llr
 	decode_b2b decode_latency decode_abort decode_bus_error reads_in_flight cpl_order bus_stress \
 	ring_priority
 TB_TESTS_ENCODE := encode_grid encode_two_seg encode_odd_e encode_bus_error encode_latency split_4k \
-	desc_edges
+	desc_edges encode_abort
 
 # decoder tests on the full node-class set
 TB_TESTS_DECODE_FULL := decode_full_clean decode_class_cover decode_full_l1 decode_full_zero \
@@ -110,10 +110,12 @@ $(TB_CASES)/decode_edges.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	python3 dv/py/gal_cases.py decode --seed 21 --out $@ \
 	  --pairs 1 25 1 8192 140 164 140 8192 12 36 8 32 139 163 64 88
 
+# the last two are CRC6 codes that end in repetition, one at E = N and one below 9/8 N
 $(TB_CASES)/encode_edges.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
 	python3 dv/py/gal_cases.py encode --seed 22 --out $@ \
-	  --pairs 12 21 19 28 20 31 1706 1728 1706 16384 1013 1036 359 1088 360 1088 100 8192
+	  --pairs 12 21 19 28 20 31 1706 1728 1706 16384 1013 1036 359 1088 360 1088 100 8192 12 34 \
+	  16 64
 
 $(TB_CASES)/encode_latency.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
