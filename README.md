@@ -155,6 +155,36 @@ is never segmented, so these are not crossed. Shortening with the
 minimum-weight bit is left out because it needs K/E above 7/16 and
 E - K + 3 above 192 with K at most 25.
 
+The figures below come from one run of every unit test target and of
+`test-top` on the current tree, followed by `make coverage`.
+
+| unit | lines | branch arms |
+|---|---|---|
+| host | 253 of 253 (100%) | 238 of 238 (100%) |
+| dma | 173 of 173 (100%) | 158 of 159 (99.4%) |
+| srch | 147 of 147 (100%) | 174 of 174 (100%) |
+| rrec | 65 of 65 (100%) | 42 of 42 (100%) |
+| cons | 307 of 307 (100%) | 209 of 211 (99.1%) |
+| tree | 186 of 189 (98.4%) | 142 of 147 (96.6%) |
+| node | 384 of 384 (100%) | 180 of 184 (97.8%) |
+| sort | 53 of 53 (100%) | 17 of 17 (100%) |
+| crc | 255 of 255 (100%) | 141 of 142 (99.3%) |
+| enc | 369 of 373 (98.9%) | 329 of 336 (97.9%) |
+| common | 25 of 25 (100%) | 58 of 59 (98.3%) |
+| top | no points | no points |
+
+Coverage costs processor time in the test stage, measured in user plus
+system seconds with JOBS=2 and ccache off. The engine testbench builds in
+600 s with coverage and 411 s without, and its runs take 59.5 s and 22.7 s.
+The top-level testbench builds in 1,205 s with coverage, of which Verilator
+itself takes 623 s, and its 48 tests run in 285 s. Its build and runs
+without coverage have not been measured. The unit targets other than
+`test-engine` take 805 s with coverage, builds included, and `make coverage`
+takes 3 s. Because the data come from the test runs, CI simulates once.
+Where the test stage becomes too slow, the cheapest split is to keep
+coverage in the CI builds only and build with `COV=0` everywhere else, as the
+mutant copies already do.
+
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
 and py3gpp 0.6.0 (installed by `.ci/run`). py3gpp 0.6.0 lacks N selection,
 pre-freezing, puncturing and shortening, rate recovery, parity-check bits,
@@ -237,5 +267,24 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   which only matters for an f/g operation left by an abort) are waived
   without a proof. M10 left the table because the encoder's banked read
   removed its line, and M32 replaced it.
-- No coverage or formal targets run in CI yet. gal_srch has a bounded proof
-  at depth 24 (`make formal-srch`) that is not part of CI.
+- `make coverage` fails on cover points that no test reaches. No SEARCH
+  test runs with a non-zero abandonment threshold, so 40 of the 80 SEARCH
+  bins (all with abandonment on) are never hit, and 6 more with it off are
+  missed as well: AL1 with a duplicate and a hit (one and two sizes), AL2
+  with a duplicate and a hit at two sizes, AL2 with a hit at one size and no
+  duplicate, AL4 with a duplicate, two sizes and no hit, and AL8 with a
+  duplicate and a hit at one size. No SEARCH job is aborted while held,
+  queued, staged behind another job or writing its hits. The ENCODE
+  payload-read phase is never hit because the encoder requests its masks
+  with the payload read, so an abort during the read already counts as
+  construction, and that phase should be merged into construction.
+- Lines and branch arms that no test reaches: gal_enc_out's abort during the
+  pad state and a failed job's kept status (lines 416 to 417 and 471 to
+  472), gal_tree_exec's stop after every path was flagged during the
+  descent (342 to 344), an abort at the start of a decode and in the last
+  node, stalls of gal_enc's event queue and of its assembly stage, the
+  not-taken arms of four comparisons in gal_node_rep, two in gal_cons_rank's
+  tie break, and one each in gal_fifo, gal_crc_out, gal_dma_gather_split and
+  gal_tree_fg. `build/cov/uncovered.txt` lists them by line and column.
+- gal_srch has a bounded proof at depth 24 (`make formal-srch`) that is not
+  part of CI.
