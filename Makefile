@@ -33,6 +33,7 @@ TEST_TARGETS :=
 -include $(sort $(wildcard dv/unit/*/*.mk))
 -include dv/tb/tb.mk
 -include dv/mutants/mutants.mk
+include dv/cov/cov.mk
 
 # these testbenches take minutes to compile with optimization and seconds to run without it,
 # so they and their mutant copies are built at -O0 (OPT comes last on the compile lines of
@@ -67,6 +68,7 @@ TEST_ORDER = $(foreach t,$(TEST_FIRST),$(filter $(t),$(TEST_TARGETS))) $(filter-
 test:
 	@mkdir -p $(BUILD)/test
 	@rm -f $(BUILD)/test/*.out $(BUILD)/test/*.seconds
+	@rm -rf $(COV_DATA)
 	@printf '%s\n' $(TEST_ORDER) | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  'start=$$(date +%s); \
 	  $(MAKE) --no-print-directory {} > $(BUILD)/test/{}.out 2>&1 || echo "TEST {} FAIL (target exited non-zero)" >> $(BUILD)/test/{}.out; \

@@ -2,7 +2,8 @@ TB_DIR := $(BUILD)/tb
 TB_OBJ := $(TB_DIR)/obj
 TB_BIN := $(TB_OBJ)/Vgal_tb
 TB_CASES := $(TB_DIR)/cases
-TB_SRC := dv/tb/gal_tb_pkg.sv dv/tb/gal_tb_axi_mem.sv dv/tb/gal_tb_axi_mon.sv dv/tb/gal_tb.sv
+TB_SRC := dv/tb/gal_tb_pkg.sv dv/tb/gal_tb_axi_mem.sv dv/tb/gal_tb_axi_mon.sv dv/tb/gal_tb_cover.sv \
+	dv/tb/gal_tb.sv
 TB_INC := $(wildcard dv/tb/*.svh) dv/model/gal_model_dpi.svh
 TB_CHK := $(sort $(wildcard dv/chk/*.sv))
 TB_C := $(filter-out dv/model/tools/%,$(sort $(wildcard dv/model/*.c)))
@@ -20,7 +21,7 @@ TB_TESTS_DECODE := decode_clean decode_awgn decode_l1 decode_n32 decode_zero_llr
 	decode_b2b decode_latency decode_abort decode_bus_error reads_in_flight cpl_order bus_stress \
 	ring_priority
 TB_TESTS_ENCODE := encode_grid encode_two_seg encode_odd_e encode_bus_error encode_latency split_4k \
-	desc_edges
+	desc_edges encode_abort
 
 # decoder tests on the full node-class set
 TB_TESTS_DECODE_FULL := decode_full_clean decode_class_cover decode_full_l1 decode_full_zero \
@@ -51,7 +52,7 @@ $(TB_BIN): $(TB_SRC) $(TB_INC) $(TB_CHK) $(TB_C) $(shell find rtl -name '*.sv' -
 	@mkdir -p $(TB_OBJ)
 	$(VERILATOR) --cc --exe --main --timing --assert -j $(TB_JOBS) --output-split 20000 \
 	  --output-split-cfuncs 2000 --output-groups 0 --x-initial unique --x-assign unique \
-	  -Wno-fatal --top-module gal_tb -Mdir $(TB_OBJ) -o Vgal_tb \
+	  -Wno-fatal $(call cov_vflags,top,gal_tb) --top-module gal_tb -Mdir $(TB_OBJ) -o Vgal_tb \
 	  -Idv/tb -Idv/model -CFLAGS "-I$(CURDIR)/dv/model" \
 	  -F $(RTL_F) $(TB_CHK) $(TB_SRC) $(addprefix $(CURDIR)/,$(TB_C)) > $(TB_DIR)/build.txt 2>&1 \
 	  || (tail -40 $(TB_DIR)/build.txt; exit 1)
@@ -109,10 +110,12 @@ $(TB_CASES)/decode_edges.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	python3 dv/py/gal_cases.py decode --seed 21 --out $@ \
 	  --pairs 1 25 1 8192 140 164 140 8192 12 36 8 32 139 163 64 88
 
+# the last two are CRC6 codes that end in repetition, one at E = N and one below 9/8 N
 $(TB_CASES)/encode_edges.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
 	python3 dv/py/gal_cases.py encode --seed 22 --out $@ \
-	  --pairs 12 21 19 28 20 31 1706 1728 1706 16384 1013 1036 359 1088 360 1088 100 8192
+	  --pairs 12 21 19 28 20 31 1706 1728 1706 16384 1013 1036 359 1088 360 1088 100 8192 12 34 \
+	  16 64
 
 $(TB_CASES)/encode_latency.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)

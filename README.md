@@ -84,13 +84,14 @@ and writes 64 LLRs per cycle, a shape that no ASAP7 macro has.
 
 The CI command is `.ci/run`. It installs ccache with apt where the machine
 lacks it, and py3gpp and NumPy with pip, then runs `test` with `lint`,
-`elab` and `mutants-eqy` beside it, and `mutants` after it. A stage that
+`elab` and `mutants-eqy` beside it, then `coverage` on the test stage's data, and `mutants` after it. A stage that
 fails fails the run, and the later stages still run.
 
 | target | what it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on `gal_top` |
 | `test` | every unit testbench, the model self-test and the top-level tests, on fixed seeds from random initial state with assertions on; a listed known failure is reported but does not fail the run, and a listed one that did not run fails it |
+| `coverage` | merges the line, branch and cover-point data that `test` left in `build/cov/data` and fails when a unit of `rtl/` has under 90% of its lines or branches, a run left no data, a line of the data is not understood or a cover point of `dv/tb/gal_tb_cover.sv` was never hit; lines left out are listed with their reasons in `dv/cov/exclusions.txt` |
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each applied to a copy and run against its unit's test until the first failing test line, and the proof of every row waived as equivalent |
 | `mutants-eqy` | the eqy proofs of the rows waived as equivalent, each stopped after 30 minutes (`EQY_TIMEOUT`); a proof that does not pass fails |
@@ -151,6 +152,80 @@ the top-level Verilator step and the mutant stage for its longest row.
 Neither estimate was checked by a timed `.ci/run` on an idle machine. A
 clean `.ci/run` on 8 cores before these changes took 27 minutes (lint 65 s,
 test 903 s, elab 222 s and mutants 431 s).
+
+### Coverage
+
+Every testbench is built with Verilator line coverage and user cover points,
+and each run writes its own data file to `build/cov/data`, named after the
+testbench, the test and the seed. `make coverage` merges these files with
+`verilator_coverage` and checks each unit, a unit being one directory of
+`rtl/` (`rtl/gal_pkg.sv` counts with `rtl/top/`). Points are counted without
+their instance path, so a line is covered when any instance reached it in any
+run. The line figure counts the source lines of Verilator's line points. The
+branch figure counts branch arms: each `if`, `else if`, `else` and case item,
+the missing `else` of an `if`, and both sides of every `?:`. Verilator 5.052
+reports the first four as line points of kind `if`, `elsif`, `else` and
+`case`, and the others as branch points. Every line and arm that no run
+reached is listed in `build/cov/uncovered.txt`. `gal_top` and `gal_pkg` hold
+instances, wiring and types only, so they have no points. `make COV=0` builds
+the testbenches without coverage, and `make mutants` builds its copies that
+way.
+
+The cover points of the top-level tests are in `dv/tb/gal_tb_cover.sv`. Each
+bin is reported by name with its hit count, and a bin that was never hit
+fails `make coverage`.
+
+| group | sampled at | bins |
+|---|---|---|
+| `node_cg` | every node start of the list engine | node class x size 8, 16, 32 x L = 1, 2, 4, 8 (108) |
+| `search_cg` | every aggregation level in the candidate list of a SEARCH job that completed with STATUS_OK | level x a duplicate entry at that level x one or two payload sizes x a hit at that level x abandonment threshold zero or not (80) |
+| `abort_cg` | every job that completed with STATUS_ABORTED | phase of the job when its ring's abort started (17) |
+| `encode_cg` | every construction request of an ENCODE job | rate-matching mode x code (11) |
+| `host_cpl_cg` | every completion record that the host model collects | ring (4), status (5) |
+| `host_priority_cg` | every dispatch | ring r dispatched ahead of an older job of a ring s > r for the same engine (6) |
+| `host_irq_cg` | every rising edge of `irq` | COAL_COUNT of 1 reached, COAL_COUNT above 1 reached, COAL_TIMER reached with fewer completions pending |
+
+The abort phases of DECODE and SEARCH are queued (completed with tag 0, so
+the descriptor was never read), held (read but never dispatched), staged (the
+second job at the decoder), front end (no decode of the job has started),
+decoding and result write (after a verdict). The ENCODE phases are queued,
+held, payload read (before the construction request), construction (up to the
+last mask beat) and output. The ENCODE code is CRC6 with three parity-check
+bits, the same with the minimum-weight parity-check bit, CRC11 with one
+segment or CRC11 with two segments. CRC6 always has the parity-check bits and
+is never segmented, so these are not crossed. Shortening with the
+minimum-weight bit is left out because it needs K/E above 7/16 and
+E - K + 3 above 192 with K at most 25.
+
+The figures below come from one run of every unit test target and of
+`test-top` on the current tree, followed by `make coverage`.
+
+| unit | lines | branch arms |
+|---|---|---|
+| host | 253 of 253 (100%) | 238 of 238 (100%) |
+| dma | 173 of 173 (100%) | 158 of 159 (99.4%) |
+| srch | 147 of 147 (100%) | 174 of 174 (100%) |
+| rrec | 65 of 65 (100%) | 42 of 42 (100%) |
+| cons | 307 of 307 (100%) | 209 of 211 (99.1%) |
+| tree | 186 of 189 (98.4%) | 142 of 147 (96.6%) |
+| node | 384 of 384 (100%) | 180 of 184 (97.8%) |
+| sort | 53 of 53 (100%) | 17 of 17 (100%) |
+| crc | 255 of 255 (100%) | 141 of 142 (99.3%) |
+| enc | 369 of 373 (98.9%) | 329 of 336 (97.9%) |
+| common | 25 of 25 (100%) | 58 of 59 (98.3%) |
+| top | no points | no points |
+
+Coverage costs processor time in the test stage, measured in user plus
+system seconds with JOBS=2 and ccache off. The engine testbench builds in
+600 s with coverage and 411 s without, and its runs take 59.5 s and 22.7 s.
+The top-level testbench builds in 1,205 s with coverage, of which Verilator
+itself takes 623 s, and its 48 tests run in 285 s. Its build and runs
+without coverage have not been measured. The unit targets other than
+`test-engine` take 805 s with coverage, builds included, and `make coverage`
+takes 3 s. Because the data come from the test runs, CI simulates once.
+Where the test stage becomes too slow, the cheapest split is to keep
+coverage in the CI builds only and build with `COV=0` everywhere else, as the
+mutant copies already do.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy
 and py3gpp 0.6.0 (installed by `.ci/run`). py3gpp 0.6.0 lacks N selection,
@@ -244,5 +319,24 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   gal_tree's drain-state busy term, which only matters for an f/g operation
   left by an abort. M10 left the table because the encoder's banked read
   removed its line, and M32 replaced it.
-- No coverage or formal targets run in CI yet. gal_srch has a bounded proof
-  at depth 24 (`make formal-srch`) that is not part of CI.
+- `make coverage` fails on cover points that no test reaches. No SEARCH
+  test runs with a non-zero abandonment threshold, so 40 of the 80 SEARCH
+  bins (all with abandonment on) are never hit, and 6 more with it off are
+  missed as well: AL1 with a duplicate and a hit (one and two sizes), AL2
+  with a duplicate and a hit at two sizes, AL2 with a hit at one size and no
+  duplicate, AL4 with a duplicate, two sizes and no hit, and AL8 with a
+  duplicate and a hit at one size. No SEARCH job is aborted while held,
+  queued, staged behind another job or writing its hits. The ENCODE
+  payload-read phase is never hit because the encoder requests its masks
+  with the payload read, so an abort during the read already counts as
+  construction, and that phase should be merged into construction.
+- Lines and branch arms that no test reaches: gal_enc_out's abort during the
+  pad state and a failed job's kept status (lines 416 to 417 and 471 to
+  472), gal_tree_exec's stop after every path was flagged during the
+  descent (342 to 344), an abort at the start of a decode and in the last
+  node, stalls of gal_enc's event queue and of its assembly stage, the
+  not-taken arms of four comparisons in gal_node_rep, two in gal_cons_rank's
+  tie break, and one each in gal_fifo, gal_crc_out, gal_dma_gather_split and
+  gal_tree_fg. `build/cov/uncovered.txt` lists them by line and column.
+- gal_srch has a bounded proof at depth 24 (`make formal-srch`) that is not
+  part of CI.
