@@ -30,6 +30,8 @@ module gal_rrec
   localparam int unsigned LogNCount = DecLogNMax - DecLogNMin + 1;
   localparam int unsigned RootRows = DecNMax / FgWidth;
   localparam int unsigned BeatCount = DecNMax / GatherLanes;
+  localparam int unsigned Segments = DecNMax / Lanes;
+  localparam int unsigned SegW = $clog2(Segments);
   localparam logic signed [LlrW-1:0] LlrPosMax = LlrW'(LlrMaxVal);
   localparam logic signed [LlrW:0] SumPosMax = (LlrW + 1)'(LlrMaxVal);
   localparam logic signed [LlrW:0] SumNegMax = -(LlrW + 1)'(LlrMaxVal);
@@ -43,17 +45,8 @@ module gal_rrec
     FILL_DONE
   } fill_state_e;
 
-  // lane l of an aligned beat holds interleaved index 16 * beat + l
-  typedef struct packed {
-    logic buffer;
-    logic combine;
-    logic [BeatCount-1:0] beat_hot;
-    logic [Lanes-1:0] lane_valid;
-    logic [Lanes-1:0][LlrW-1:0] llr;
-  } wr_beat_t;
-
-  // sub-block interleaver pattern, inverted
-  localparam logic [4:0] SubBlockInv[32] = '{
+  // TS 38.212 Table 5.4.1.1-1
+  localparam logic [4:0] SubBlock[32] = '{
       5'd0,
       5'd1,
       5'd2,
@@ -63,20 +56,20 @@ module gal_rrec
       5'd6,
       5'd7,
       5'd8,
-      5'd10,
-      5'd12,
-      5'd14,
       5'd16,
-      5'd18,
-      5'd20,
-      5'd22,
       5'd9,
-      5'd11,
-      5'd13,
-      5'd15,
       5'd17,
+      5'd10,
+      5'd18,
+      5'd11,
       5'd19,
+      5'd12,
+      5'd20,
+      5'd13,
       5'd21,
+      5'd14,
+      5'd22,
+      5'd15,
       5'd23,
       5'd24,
       5'd25,
@@ -88,35 +81,84 @@ module gal_rrec
       5'd31
   };
 
-  // index m with J(m) = pos for a code of 2^n_log2 bits
-  function automatic int unsigned deinterleave(int unsigned pos, int unsigned n_log2);
+  // The root buffer is 32 segments of 16 entries, and entry 16 * g + (j ^ SlotSwizzle[g]) is
+  // slot j of segment g. Slot j is fed by one write lane only. The swizzle is printed by
+  // gal_rrec_slot_gen.py, which searches for one under which no aligned beat of any code
+  // length puts two lanes into the same slot.
+  localparam logic [LaneW-1:0] SlotSwizzle[Segments] = '{
+      4'd0,
+      4'd12,
+      4'd0,
+      4'd0,
+      4'd8,
+      4'd8,
+      4'd0,
+      4'd12,
+      4'd0,
+      4'd0,
+      4'd8,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd8,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0
+  };
+
+  // tree position J(m) of interleaved index m = 16 * beat + lane
+  function automatic int unsigned position(int unsigned n_log2, int unsigned beat,
+                                           int unsigned lane);
     int unsigned block_log2;
+    int unsigned m;
     block_log2 = n_log2 - 5;
-    if (pos >= (1 << n_log2)) begin
-      return 0;
-    end
-    return (int'(SubBlockInv[pos>>block_log2]) << block_log2) | (pos & ((1 << block_log2) - 1));
+    m = ((beat % ((1 << n_log2) / Lanes)) * Lanes) + lane;
+    return (int'(SubBlock[m>>block_log2]) << block_log2) | (m & ((1 << block_log2) - 1));
   endfunction
 
-  // lane and aligned beat that carry each position, per code length
-  function automatic logic [LogNCount-1:0][DecNMax-1:0][LaneW-1:0] lane_table();
+  // per code length and aligned beat, the lane and segment of every slot
+  function automatic logic [LogNCount-1:0][BeatCount-1:0][Lanes-1:0][LaneW-1:0] source_lane_table();
     for (int n = 0; n < LogNCount; n++) begin
-      for (int p = 0; p < DecNMax; p++) begin
-        lane_table[n][p] = LaneW'(deinterleave(p, n + DecLogNMin));
+      for (int b = 0; b < BeatCount; b++) begin
+        for (int l = 0; l < Lanes; l++) begin
+          int unsigned p;
+          p = position(n + DecLogNMin, b, l);
+          source_lane_table[n][b][(p%Lanes)^SlotSwizzle[p/Lanes]] = LaneW'(l);
+        end
       end
     end
   endfunction
 
-  function automatic logic [LogNCount-1:0][DecNMax-1:0][BeatIdxW-1:0] beat_table();
+  function automatic logic [LogNCount-1:0][BeatCount-1:0][Lanes-1:0][SegW-1:0] source_seg_table();
     for (int n = 0; n < LogNCount; n++) begin
-      for (int p = 0; p < DecNMax; p++) begin
-        beat_table[n][p] = BeatIdxW'(deinterleave(p, n + DecLogNMin) >> LaneW);
+      for (int b = 0; b < BeatCount; b++) begin
+        for (int l = 0; l < Lanes; l++) begin
+          int unsigned p;
+          p = position(n + DecLogNMin, b, l);
+          source_seg_table[n][b][(p%Lanes)^SlotSwizzle[p/Lanes]] = SegW'(p / Lanes);
+        end
       end
     end
   endfunction
 
-  localparam logic [LogNCount-1:0][DecNMax-1:0][LaneW-1:0] LaneOf = lane_table();
-  localparam logic [LogNCount-1:0][DecNMax-1:0][BeatIdxW-1:0] BeatOf = beat_table();
+  localparam logic [LogNCount-1:0][BeatCount-1:0][Lanes-1:0][LaneW-1:0] SourceLane =
+      source_lane_table();
+  localparam logic [LogNCount-1:0][BeatCount-1:0][Lanes-1:0][SegW-1:0] SourceSeg =
+      source_seg_table();
 
   fill_state_e state_q;
   gal_fill_req_t job_q;
@@ -124,35 +166,51 @@ module gal_rrec
   logic llr_ready_q;
   logic filled_valid_q;
   logic err_q;
+  logic preset_q;
   logic [LaneW-1:0] shift_q;
   logic [LogNCount-1:0] code_hot_q;
+  logic [Segments-1:0] code_segs_q;
   logic [BeatIdxW-1:0] beat_q;
   logic [BeatIdxW-1:0] beat_wrap_q;
   logic [Lanes-1:0] carry_valid_q;
   logic [Lanes-1:0][LlrW-1:0] carry_llr_q;
   logic wr_valid_s1;
-  wr_beat_t wr_s1;
+  logic [Lanes-1:0] slot_valid_s1;
+  logic [Lanes-1:0][SegW-1:0] slot_seg_s1;
+  logic [Lanes-1:0][LlrW-1:0] slot_llr_s1;
   logic [1:0][RootRows-1:0][FgWidth-1:0][LlrW-1:0] root_q;
-  logic [DecNMax-1:0] entry_in_code;
-  logic [DecNMax-1:0] entry_write;
-  logic [LlrW-1:0] entry_next[DecNMax];
   logic [FgWidth-1:0][LlrW-1:0] rd_data_a_q;
   logic [FgWidth-1:0][LlrW-1:0] rd_data_b_q;
 
   logic fill_take;
   logic beat_take;
   logic filled_take;
+  logic root_clear;
+  logic wr_load;
   logic [EW:0] code_len;
   logic [EW:0] punct_offset;
   logic [Lanes-1:0] beat_mask;
   logic [Lanes-1:0] rot_valid;
   logic [Lanes-1:0][LlrW-1:0] rot_llr;
   logic [Lanes-1:0] lane_high;
+  logic [Lanes-1:0] aligned_valid;
+  logic [Lanes-1:0][LlrW-1:0] aligned_llr;
+  logic [BeatCount-1:0] beat_hot;
+  logic [Lanes-1:0][Lanes-1:0] slot_lane_hot;
+  logic [Lanes-1:0] slot_valid;
+  logic [Lanes-1:0][SegW-1:0] slot_seg;
+  logic [Lanes-1:0][LlrW-1:0] slot_llr;
   logic [BeatIdxW-1:0] beat_next;
+  logic [1:0][Lanes-1:0][Segments-1:0][LlrW-1:0] slot_entry;
+  logic [Lanes-1:0][LlrW-1:0] slot_old;
+  logic [Lanes-1:0][LlrW-1:0] slot_wr_data;
+  logic [Lanes-1:0][Segments-1:0] slot_seg_en;
 
   assign fill_take = srch_rrec_fill_valid && fill_ready_q;
   assign beat_take = dma_rrec_llr_valid && llr_ready_q;
   assign filled_take = filled_valid_q && srch_rrec_filled_ready;
+  assign root_clear = (state_q == FILL_CLEAR);
+  assign wr_load = beat_take || (state_q == FILL_FLUSH);
 
   assign code_len = (EW + 1)'(1) << job_q.n_log2;
   assign punct_offset = code_len - (EW + 1)'(job_q.e);
@@ -175,6 +233,48 @@ module gal_rrec
     end
   end
 
+  // aligned beat, lane l at interleaved index 16 * beat + l
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (state_q != FILL_FLUSH && lane_high[l]) begin
+        aligned_valid[l] = rot_valid[l];
+        aligned_llr[l]   = rot_llr[l];
+      end else begin
+        aligned_valid[l] = carry_valid_q[l];
+        aligned_llr[l]   = carry_llr_q[l];
+      end
+    end
+  end
+
+  // Route lanes to slots. The tables are read as and-or terms of one-hot selects, because a
+  // plain index makes synthesis infer a ROM larger than the flow accepts.
+  assign beat_hot = BeatCount'(1) << beat_q;
+
+  always_comb begin
+    slot_lane_hot = '0;
+    slot_seg = '0;
+    for (int n = 0; n < LogNCount; n++) begin
+      for (int b = 0; b < BeatCount; b++) begin
+        for (int j = 0; j < Lanes; j++) begin
+          slot_lane_hot[j] |= {Lanes{code_hot_q[n] & beat_hot[b]}}
+              & (Lanes'(1) << SourceLane[n][b][j]);
+          slot_seg[j] |= {SegW{code_hot_q[n] & beat_hot[b]}} & SourceSeg[n][b][j];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    slot_valid = '0;
+    slot_llr   = '0;
+    for (int j = 0; j < Lanes; j++) begin
+      for (int l = 0; l < Lanes; l++) begin
+        slot_valid[j] |= slot_lane_hot[j][l] & aligned_valid[l];
+        slot_llr[j] |= {LlrW{slot_lane_hot[j][l]}} & aligned_llr[l];
+      end
+    end
+  end
+
   // fill control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,9 +283,11 @@ module gal_rrec
       llr_ready_q <= 1'b0;
       filled_valid_q <= 1'b0;
       err_q <= 1'b0;
+      preset_q <= 1'b0;
       job_q <= '0;
       shift_q <= '0;
       code_hot_q <= '0;
+      code_segs_q <= '0;
       beat_q <= '0;
       beat_wrap_q <= '0;
       carry_valid_q <= '0;
@@ -196,12 +298,16 @@ module gal_rrec
           if (fill_take) begin
             job_q <= srch_rrec_fill;
             code_hot_q <= LogNCount'(1) << (srch_rrec_fill.n_log2 - LogNW'(DecLogNMin));
+            for (int g = 0; g < Segments; g++) begin
+              code_segs_q[g] <= ((g * Lanes) >> srch_rrec_fill.n_log2) == 0;
+            end
             state_q <= FILL_CLEAR;
           end
         end
 
         FILL_CLEAR: begin
           err_q <= 1'b0;
+          preset_q <= (job_q.mode == RM_SHORTENING);
           carry_valid_q <= '0;
           beat_wrap_q <= BeatIdxW'((code_len >> LaneW) - (EW + 1)'(1));
           if (job_q.mode == RM_PUNCTURING) begin
@@ -216,6 +322,7 @@ module gal_rrec
         end
 
         FILL_STREAM: begin
+          preset_q <= 1'b0;
           if (beat_take) begin
             err_q <= err_q || dma_rrec_llr.err;
             carry_valid_q <= rot_valid & ~lane_high;
@@ -256,7 +363,7 @@ module gal_rrec
     end
   end
 
-  // aligned write beat
+  // routed write beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_valid_s1 <= 1'b0;
@@ -266,69 +373,68 @@ module gal_rrec
   end
 
   always_ff @(posedge clk) begin
-    if (beat_take || state_q == FILL_FLUSH) begin
-      wr_s1.buffer   <= job_q.buffer;
-      wr_s1.combine  <= (job_q.mode == RM_REPETITION);
-      wr_s1.beat_hot <= BeatCount'(1) << beat_q;
-      for (int l = 0; l < Lanes; l++) begin
-        if (state_q == FILL_FLUSH) begin
-          wr_s1.lane_valid[l] <= carry_valid_q[l];
-          wr_s1.llr[l] <= carry_llr_q[l];
-        end else if (lane_high[l]) begin
-          wr_s1.lane_valid[l] <= rot_valid[l];
-          wr_s1.llr[l] <= rot_llr[l];
-        end else begin
-          wr_s1.lane_valid[l] <= carry_valid_q[l];
-          wr_s1.llr[l] <= carry_llr_q[l];
-        end
-      end
+    if (wr_load) begin
+      slot_valid_s1 <= slot_valid;
+      slot_seg_s1   <= slot_seg;
+      slot_llr_s1   <= slot_llr;
     end
   end
 
-  // write or combine each root entry, with one-hot code and beat selects to keep the
-  // wide fanout of the write beat shallow
+  // slot view of the root buffers
   always_comb begin
-    for (int p = 0; p < DecNMax; p++) begin
-      logic hit;
-      logic signed [LlrW-1:0] llr_in;
-      logic signed [LlrW-1:0] old;
-      logic signed [LlrW:0] sum;
-
-      hit = 1'b0;
-      llr_in = '0;
-      entry_in_code[p] = 1'b0;
-      for (int n = 0; n < LogNCount; n++) begin
-        if (p < (1 << (n + DecLogNMin))) begin
-          entry_in_code[p] = entry_in_code[p] | code_hot_q[n];
-          hit = hit | (code_hot_q[n] & wr_s1.beat_hot[BeatOf[n][p]]
-              & wr_s1.lane_valid[LaneOf[n][p]]);
-          llr_in = llr_in | ({LlrW{code_hot_q[n]}} & wr_s1.llr[LaneOf[n][p]]);
+    for (int b = 0; b < 2; b++) begin
+      for (int j = 0; j < Lanes; j++) begin
+        for (int g = 0; g < Segments; g++) begin
+          int unsigned p;
+          p = g * Lanes + (j ^ int'(SlotSwizzle[g]));
+          slot_entry[b][j][g] = root_q[b][p/FgWidth][p%FgWidth];
         end
-      end
-      entry_write[p] = wr_valid_s1 && hit;
-      old = root_q[wr_s1.buffer][p/FgWidth][p%FgWidth];
-      sum = {old[LlrW-1], old} + {llr_in[LlrW-1], llr_in};
-      if (!wr_s1.combine) begin
-        entry_next[p] = llr_in;
-      end else if (sum > SumPosMax) begin
-        entry_next[p] = SumPosMax[LlrW-1:0];
-      end else if (sum < SumNegMax) begin
-        entry_next[p] = SumNegMax[LlrW-1:0];
-      end else begin
-        entry_next[p] = sum[LlrW-1:0];
       end
     end
   end
 
-  // shortened positions start at +127 and are overwritten by the LLRs that exist
+  // Repetition sums are read and written back in the same cycle, so a beat always adds to the
+  // sum that the beat before it wrote and back-to-back beats need no forwarding.
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      logic signed [LlrW:0] sum;
+      slot_old[j] = slot_entry[job_q.buffer][j][slot_seg_s1[j]];
+      sum = {slot_old[j][LlrW-1], slot_old[j]} + {slot_llr_s1[j][LlrW-1], slot_llr_s1[j]};
+      if (root_clear) begin
+        slot_wr_data[j] = '0;
+      end else if (preset_q) begin
+        slot_wr_data[j] = LlrPosMax;
+      end else if (job_q.mode != RM_REPETITION) begin
+        slot_wr_data[j] = slot_llr_s1[j];
+      end else if (sum > SumPosMax) begin
+        slot_wr_data[j] = SumPosMax[LlrW-1:0];
+      end else if (sum < SumNegMax) begin
+        slot_wr_data[j] = SumNegMax[LlrW-1:0];
+      end else begin
+        slot_wr_data[j] = sum[LlrW-1:0];
+      end
+    end
+  end
+
+  // segment enables per slot: every segment on clear, the code on preset, else the routed one
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      for (int g = 0; g < Segments; g++) begin
+        slot_seg_en[j][g] = root_clear || (preset_q && code_segs_q[g])
+            || (wr_valid_s1 && slot_valid_s1[j] && slot_seg_s1[j] == SegW'(g));
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int b = 0; b < 2; b++) begin
-      for (int p = 0; p < DecNMax; p++) begin
-        if (state_q == FILL_CLEAR && job_q.buffer == 1'(b)) begin
-          root_q[b][p/FgWidth][p%FgWidth] <= (entry_in_code[p] && job_q.mode == RM_SHORTENING) ?
-              LlrPosMax : '0;
-        end else if (entry_write[p] && wr_s1.buffer == 1'(b)) begin
-          root_q[b][p/FgWidth][p%FgWidth] <= entry_next[p];
+      for (int j = 0; j < Lanes; j++) begin
+        for (int g = 0; g < Segments; g++) begin
+          int unsigned p;
+          p = g * Lanes + (j ^ int'(SlotSwizzle[g]));
+          if (job_q.buffer == 1'(b) && slot_seg_en[j][g]) begin
+            root_q[b][p/FgWidth][p%FgWidth] <= slot_wr_data[j];
+          end
         end
       end
     end
