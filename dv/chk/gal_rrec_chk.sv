@@ -17,7 +17,13 @@ module gal_rrec_chk
     input gal_llr_beat_t dma_rrec_llr,
 
     input logic tree_rrec_root_rd_en,
-    input logic tree_rrec_root_rd_buffer
+    input logic tree_rrec_root_rd_buffer,
+
+    input logic                                                    root_clear,
+    input logic                                                    preset_q,
+    input logic                                                    wr_valid_s1,
+    input logic [GatherLanes-1:0]                                  slot_valid_s1,
+    input logic [GatherLanes-1:0][$clog2(DecNMax/GatherLanes)-1:0] slot_seg_s1
 );
 
   logic fill_take;
@@ -27,11 +33,14 @@ module gal_rrec_chk
   gal_fill_req_t fill_q;
   logic [EW:0] llr_total_q;
   logic [EW:0] llr_total;
+  logic [2:0] writers;
 
-  assign fill_take   = srch_rrec_fill_valid && rrec_srch_fill_ready;
+  assign fill_take = srch_rrec_fill_valid && rrec_srch_fill_ready;
   assign filled_take = rrec_srch_filled_valid && srch_rrec_filled_ready;
-  assign beat_take   = dma_rrec_llr_valid && rrec_dma_llr_ready;
-  assign llr_total   = llr_total_q + (EW + 1)'(dma_rrec_llr.count);
+  assign beat_take = dma_rrec_llr_valid && rrec_dma_llr_ready;
+  assign llr_total = llr_total_q + (EW + 1)'(dma_rrec_llr.count);
+
+  assign writers = {root_clear, preset_q, wr_valid_s1};
 
   // handshakes
   gal_stream_chk #(
@@ -111,6 +120,31 @@ module gal_rrec_chk
   assert property (@(posedge clk) disable iff (!rst_n) beat_take && dma_rrec_llr.last |->
       llr_total == (EW + 1)'(fill_q.e))
   else $error("%m: LLR stream length differs from E");
+
+  // root buffer writes
+  root_write_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(writers))
+  else $error("%m: clear, preset and beat write in the same cycle");
+
+  root_write_in_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (root_clear || preset_q || wr_valid_s1) |-> open_q)
+  else $error("%m: root buffer written outside a fill");
+
+  beat_writes_a_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 |-> slot_valid_s1 != '0)
+  else $error("%m: routed beat with no slot to write");
+
+  for (genvar j = 0; j < GatherLanes; j++) begin : g_slot
+    slot_in_code :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 && slot_valid_s1[j] |->
+        (int'(slot_seg_s1[j]) * GatherLanes) >> fill_q.n_log2 == 0)
+    else $error("%m: slot %0d written outside the code", j);
+  end
+
+  filled_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_srch_filled_valid |-> !wr_valid_s1)
+  else $error("%m: filled response before the last root write");
 
   // the buffer being filled is not read
   read_not_filling :
