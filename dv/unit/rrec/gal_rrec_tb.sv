@@ -69,6 +69,11 @@ module gal_rrec_tb;
   int err_seen = 0;
   int other_reads = 0;
   int last_fill_cycles = 0;
+  int directed_fills = 0;
+  int far_codes[3] = '{DecLogNMin, DecLogNMin + 1, DecLogNMax};
+
+  // smallest K of a DECODE job, one payload bit and the CRC
+  localparam int MinK = 25;
 
   // expected root vectors and whether each buffer holds a checked fill
   int expected[2][DecNMax];
@@ -385,6 +390,74 @@ module gal_rrec_tb;
       gap_percent = (i % 3 == 0) ? 0 : 40;
       random_fill(1'(i), 1'b1);
     end
+
+    // same-row beats back to back, held at saturation and pulled off it again
+    gap_percent = 0;
+    for (int n_log2 = DecLogNMin; n_log2 <= DecLogNMin + 1; n_log2++) begin
+      automatic int size = 1 << n_log2;
+      llr = new[40 * size];
+      foreach (llr[k]) llr[k] = (((k / size) + (k % 3)) % 7 < 5) ? 31 : -32;
+      run_fill(1'(n_log2), n_log2, RM_REPETITION, 40 * size, llr, 1'b0, 1'b1, stream_cycles);
+      directed_fills++;
+    end
+
+    // every code length in every mode, gapless and with gaps
+    for (int n_log2 = DecLogNMin; n_log2 <= DecLogNMax; n_log2++) begin
+      automatic int size = 1 << n_log2;
+      automatic int lengths[3][3];
+      lengths[RM_REPETITION] = '{size, size + 17, 3 * size + 5};
+      lengths[RM_PUNCTURING] = '{size - 1, size - 23, size / 2 + 3};
+      lengths[RM_SHORTENING] = '{size - 1, size - 23, size / 2 + 3};
+      for (int m = 0; m < 3; m++) begin
+        for (int i = 0; i < 3; i++) begin
+          gap_percent = (i == 1) ? 40 : 0;
+          llr = new[lengths[m][i]];
+          foreach (llr[k]) llr[k] = random_llr(20);
+          run_fill(1'(i + m), n_log2, gal_rm_mode_e'(m), lengths[m][i], llr, 1'b0, 1'b1,
+                   stream_cycles);
+          directed_fills++;
+        end
+      end
+    end
+
+    // beats that straddle a row boundary at the start or end of the stream
+    gap_percent = 20;
+    for (int n_log2 = DecLogNMin + 2; n_log2 <= DecLogNMax; n_log2++) begin
+      automatic int size = 1 << n_log2;
+      automatic int offsets[4] = '{1, 5, 8, 15};
+      foreach (offsets[i]) begin
+        automatic int e_punct = size - FgWidth - offsets[i];
+        automatic int e_short = FgWidth + offsets[i];
+        llr = new[e_punct];
+        foreach (llr[k]) llr[k] = random_llr(10);
+        run_fill(1'(i), n_log2, RM_PUNCTURING, e_punct, llr, 1'b0, 1'b1, stream_cycles);
+        llr = new[e_short];
+        foreach (llr[k]) llr[k] = random_llr(10);
+        run_fill(!1'(i), n_log2, RM_SHORTENING, e_short, llr, 1'b0, 1'b1, stream_cycles);
+        directed_fills += 2;
+      end
+    end
+
+    // E far above N
+    gap_percent = 10;
+    foreach (far_codes[i]) begin
+      llr = new[EMax];
+      foreach (llr[k]) llr[k] = random_llr(30);
+      run_fill(1'(i), far_codes[i], RM_REPETITION, EMax, llr, 1'b0, 1'b1, stream_cycles);
+      directed_fills++;
+    end
+
+    // E just above the smallest K, so nearly every position is punctured or shortened
+    for (int n_log2 = DecLogNMin; n_log2 <= DecLogNMax; n_log2++) begin
+      for (int m = RM_PUNCTURING; m <= RM_SHORTENING; m++) begin
+        llr = new[MinK + 1];
+        foreach (llr[k]) llr[k] = random_llr(10);
+        run_fill(1'(n_log2 + m), n_log2, gal_rm_mode_e'(m), MinK + 1, llr, 1'b0, 1'b1,
+                 stream_cycles);
+        directed_fills++;
+      end
+    end
+    $display("rrec directed fills %0d", directed_fills);
 
     for (int m = 0; m < 3; m++) begin
       checks++;

@@ -23,7 +23,7 @@ test-rrec: $(RREC_BUILD)/obj/Vgal_rrec_tb
 	  timeout 600 $(RREC_BUILD)/obj/Vgal_rrec_tb +seed=$$seed \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
 	  rc=$$?; \
-	  grep -E "^rrec (stream|fills)" $$out | sed "s/^/seed $$seed: /"; \
+	  grep -E "^rrec (stream|fills|directed)" $$out | sed "s/^/seed $$seed: /"; \
 	  if [ $$rc -eq 0 ] && grep -q "^TEST rrec PASS" $$out \
 	    && ! grep -q -E "Assertion failed|%Error" $$out; then \
 	    echo "TEST rrec.$$seed PASS"; \
