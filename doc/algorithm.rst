@@ -170,6 +170,82 @@ Repeated LLRs are added in ascending k, and every addition saturates to
 -127 to 127. The first term is e\ :sub:`m` itself. Because the saturation is
 applied after every addition, the order is part of the definition.
 
+Root buffers
+~~~~~~~~~~~~
+
+gal_rrec keeps two root buffers of 8 rows of 64 LLRs in flip-flops. One is
+filled while gal_tree decodes from the other. The read port returns two whole
+rows of one buffer one cycle after the read enable, in tree position order.
+
+For writing, a buffer is seen as 32 segments of 16 tree positions, and every
+position belongs to one of 16 write slots. Position 16g + (j XOR s(g)) is
+slot j of segment g, where s is a 4-bit swizzle per segment. The swizzle is
+printed by ``rtl/rrec/gal_rrec_slot_gen.py``, which searches for one under
+which the 16 LLRs of an aligned beat land in 16 different slots for every
+beat of every code length. Each slot has one saturating adder and its own
+segment address, so no position has a selection network or an adder of its
+own.
+
+A gather beat is first aligned to sub-block interleaved order. In puncturing
+mode it is rotated by (N - E) mod 16, and the lanes that pass the beat
+boundary are carried into the next beat, with one flush beat after the last.
+The aligned beat covers y\ :sub:`16b` to y\ :sub:`16b+15`. A table indexed
+by the code length and b gives every slot its source lane and segment. At
+N = 512 the beat is one sub-block and fills one segment. Below N = 512 a
+sub-block has only N/32 positions, and the beat is spread over several
+segments and rows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - Positions per sub-block
+     - Segments written per beat
+     - Rows written per beat
+   * - 32
+     - 1
+     - 2
+     - 1
+   * - 64
+     - 2
+     - 1 or 2
+     - 1
+   * - 128
+     - 4
+     - 2
+     - 1 or 2
+   * - 256
+     - 8
+     - 1 or 2
+     - 1 or 2
+   * - 512
+     - 16
+     - 1
+     - 1
+
+Because every slot has its own segment address, the whole beat is written in
+one cycle at every N, and no beat is split. The recovery rate is 16 LLRs per
+cycle.
+
+Bit selection wraps at N, a multiple of 16, so in repetition mode every
+repeated beat is aligned and uses the slot addresses of the first pass. Each
+slot reads its position, adds the new LLR with saturation and writes the sum
+back in the same cycle. A beat therefore always adds to the sums of the beat
+before it, and no forwarding path is needed. The first pass adds to the
+cleared value 0.
+
+Positions that no beat writes are set before the stream reaches them. The
+first cycle of a fill writes 0 to all 512 positions of the buffer through
+every slot at once. In shortening mode the next cycle writes +127 to the N
+positions of the code. The first beat reaches the write stage one cycle
+later, so beats overwrite these values. A gapless stream of 108 beats takes
+112 cycles from the fill request to the filled response (``make
+test-rrec``).
+
+The buffers are not behind the common RAM wrapper ``gal_ram_2r1w_flop``,
+because the 16 slots of a beat can write two different rows in one cycle and
+the wrapper writes one row.
+
 Decoding tree
 -------------
 
