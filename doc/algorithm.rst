@@ -232,7 +232,10 @@ repeated beat is aligned and uses the slot addresses of the first pass. Each
 slot reads its position, adds the new LLR with saturation and writes the sum
 back in the same cycle. A beat therefore always adds to the sums of the beat
 before it, and no forwarding path is needed. The first pass adds to the
-cleared value 0.
+cleared value 0. The reads for combining use the two row selects of the
+buffer being filled, which gal_tree does not read during a fill. While a beat
+is written, they select the lowest and highest row of the beat, and each slot
+takes its position from one of the two rows.
 
 Positions that no beat writes are set before the stream reaches them. The
 first cycle of a fill writes 0 to all 512 positions of the buffer through

@@ -155,8 +155,41 @@ module gal_rrec
     end
   endfunction
 
+  // per code length and aligned beat, the lowest and highest row it writes, and for every
+  // slot whether its row is the highest one
+  function automatic logic [LogNCount-1:0][BeatCount-1:0][1:0][RootRowW-1:0] beat_row_table();
+    for (int n = 0; n < LogNCount; n++) begin
+      for (int b = 0; b < BeatCount; b++) begin
+        beat_row_table[n][b][0] = RootRowW'(RootRows - 1);
+        beat_row_table[n][b][1] = '0;
+        for (int l = 0; l < Lanes; l++) begin
+          int unsigned row;
+          row = position(n + DecLogNMin, b, l) / FgWidth;
+          if (row < beat_row_table[n][b][0]) beat_row_table[n][b][0] = RootRowW'(row);
+          if (row > beat_row_table[n][b][1]) beat_row_table[n][b][1] = RootRowW'(row);
+        end
+      end
+    end
+  endfunction
+
+  localparam logic [LogNCount-1:0][BeatCount-1:0][1:0][RootRowW-1:0] BeatRows = beat_row_table();
+
+  function automatic logic [LogNCount-1:0][BeatCount-1:0][Lanes-1:0] source_port_table();
+    for (int n = 0; n < LogNCount; n++) begin
+      for (int b = 0; b < BeatCount; b++) begin
+        for (int l = 0; l < Lanes; l++) begin
+          int unsigned p;
+          p = position(n + DecLogNMin, b, l);
+          source_port_table[n][b][(p%Lanes)^SlotSwizzle[p/Lanes]] =
+              (p / FgWidth) != int'(BeatRows[n][b][0]);
+        end
+      end
+    end
+  endfunction
+
   localparam logic [LogNCount-1:0][BeatCount-1:0][Lanes-1:0][LaneW-1:0] SourceLane =
       source_lane_table();
+  localparam logic [LogNCount-1:0][BeatCount-1:0][Lanes-1:0] SourcePort = source_port_table();
   localparam logic [LogNCount-1:0][BeatCount-1:0][Lanes-1:0][SegW-1:0] SourceSeg =
       source_seg_table();
 
@@ -178,6 +211,8 @@ module gal_rrec
   logic [Lanes-1:0] slot_valid_s1;
   logic [Lanes-1:0][SegW-1:0] slot_seg_s1;
   logic [Lanes-1:0][LlrW-1:0] slot_llr_s1;
+  logic [Lanes-1:0] slot_port_s1;
+  logic [1:0][RootRowW-1:0] beat_rows_s1;
   logic [1:0][RootRows-1:0][FgWidth-1:0][LlrW-1:0] root_q;
   logic [FgWidth-1:0][LlrW-1:0] rd_data_a_q;
   logic [FgWidth-1:0][LlrW-1:0] rd_data_b_q;
@@ -200,8 +235,13 @@ module gal_rrec
   logic [Lanes-1:0] slot_valid;
   logic [Lanes-1:0][SegW-1:0] slot_seg;
   logic [Lanes-1:0][LlrW-1:0] slot_llr;
+  logic [Lanes-1:0] slot_port;
+  logic [1:0][RootRowW-1:0] beat_rows;
   logic [BeatIdxW-1:0] beat_next;
-  logic [1:0][Lanes-1:0][Segments-1:0][LlrW-1:0] slot_entry;
+  logic [1:0][1:0][RootRowW-1:0] row_sel;
+  logic [1:0][1:0][FgWidth-1:0][LlrW-1:0] row_data;
+  logic [1:0][FgWidth-1:0][LlrW-1:0] fill_row_data;
+  logic [Lanes-1:0][FgWidth-1:0] slot_row_lane;
   logic [Lanes-1:0][LlrW-1:0] slot_old;
   logic [Lanes-1:0][LlrW-1:0] slot_wr_data;
   logic [Lanes-1:0][Segments-1:0] slot_seg_en;
@@ -253,12 +293,18 @@ module gal_rrec
   always_comb begin
     slot_lane_hot = '0;
     slot_seg = '0;
+    slot_port = '0;
+    beat_rows = '0;
     for (int n = 0; n < LogNCount; n++) begin
       for (int b = 0; b < BeatCount; b++) begin
         for (int j = 0; j < Lanes; j++) begin
           slot_lane_hot[j] |= {Lanes{code_hot_q[n] & beat_hot[b]}}
               & (Lanes'(1) << SourceLane[n][b][j]);
           slot_seg[j] |= {SegW{code_hot_q[n] & beat_hot[b]}} & SourceSeg[n][b][j];
+        end
+        slot_port |= {Lanes{code_hot_q[n] & beat_hot[b]}} & SourcePort[n][b];
+        for (int r = 0; r < 2; r++) begin
+          beat_rows[r] |= {RootRowW{code_hot_q[n] & beat_hot[b]}} & BeatRows[n][b][r];
         end
       end
     end
@@ -377,18 +423,36 @@ module gal_rrec
       slot_valid_s1 <= slot_valid;
       slot_seg_s1   <= slot_seg;
       slot_llr_s1   <= slot_llr;
+      slot_port_s1  <= slot_port;
+      beat_rows_s1  <= beat_rows;
     end
   end
 
-  // slot view of the root buffers
+  // Row reads. The tree never reads the buffer being filled, so while a beat is written the row
+  // selects of that buffer are taken over to read the rows of the beat for combining.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      for (int j = 0; j < Lanes; j++) begin
-        for (int g = 0; g < Segments; g++) begin
-          int unsigned p;
-          p = g * Lanes + (j ^ int'(SlotSwizzle[g]));
-          slot_entry[b][j][g] = root_q[b][p/FgWidth][p%FgWidth];
-        end
+      if (wr_valid_s1 && job_q.buffer == 1'(b)) begin
+        row_sel[b] = beat_rows_s1;
+      end else begin
+        row_sel[b][0] = tree_rrec_root_rd_row_a;
+        row_sel[b][1] = tree_rrec_root_rd_row_b;
+      end
+      for (int r = 0; r < 2; r++) begin
+        row_data[b][r] = root_q[b][row_sel[b][r]];
+      end
+    end
+  end
+
+  assign fill_row_data = row_data[job_q.buffer];
+
+  // row lane of every slot
+  always_comb begin
+    slot_row_lane = '0;
+    for (int j = 0; j < Lanes; j++) begin
+      for (int g = 0; g < Segments; g++) begin
+        slot_row_lane[j][(g*Lanes+(j^int'(SlotSwizzle[g])))%FgWidth] |=
+            (slot_seg_s1[j] == SegW'(g));
       end
     end
   end
@@ -398,7 +462,10 @@ module gal_rrec
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
       logic signed [LlrW:0] sum;
-      slot_old[j] = slot_entry[job_q.buffer][j][slot_seg_s1[j]];
+      slot_old[j] = '0;
+      for (int k = 0; k < FgWidth; k++) begin
+        slot_old[j] |= {LlrW{slot_row_lane[j][k]}} & fill_row_data[slot_port_s1[j]][k];
+      end
       sum = {slot_old[j][LlrW-1], slot_old[j]} + {slot_llr_s1[j][LlrW-1], slot_llr_s1[j]};
       if (root_clear) begin
         slot_wr_data[j] = '0;
@@ -443,8 +510,8 @@ module gal_rrec
   // root read port
   always_ff @(posedge clk) begin
     if (tree_rrec_root_rd_en) begin
-      rd_data_a_q <= root_q[tree_rrec_root_rd_buffer][tree_rrec_root_rd_row_a];
-      rd_data_b_q <= root_q[tree_rrec_root_rd_buffer][tree_rrec_root_rd_row_b];
+      rd_data_a_q <= row_data[tree_rrec_root_rd_buffer][0];
+      rd_data_b_q <= row_data[tree_rrec_root_rd_buffer][1];
     end
   end
 
