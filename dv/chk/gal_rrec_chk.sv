@@ -153,3 +153,5 @@ module gal_rrec_chk
   else $error("%m: root read of the buffer being filled");
 
 endmodule
+
+bind gal_rrec gal_rrec_chk u_chk (.*);

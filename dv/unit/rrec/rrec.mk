@@ -12,7 +12,7 @@ $(RREC_BUILD)/obj/Vgal_rrec_tb: rtl/gal_pkg.sv rtl/rrec/rrec.f $(wildcard rtl/rr
 	@mkdir -p $(RREC_BUILD)
 	$(VERILATOR) $(RREC_VFLAGS) --Mdir $(RREC_BUILD)/obj rtl/gal_pkg.sv -F rtl/rrec/rrec.f \
 	  dv/chk/gal_stream_chk.sv dv/chk/gal_rrec_chk.sv dv/unit/rrec/gal_rrec_tb.sv \
-	  dv/unit/rrec/gal_rrec_tb_bind.sv > $(RREC_BUILD)/build.txt 2>&1 \
+	  > $(RREC_BUILD)/build.txt 2>&1 \
 	  || { tail -40 $(RREC_BUILD)/build.txt; exit 1; }
 
 # a run that stops early prints no pass line, so it fails

@@ -1,1 +1,0 @@
-bind gal_rrec gal_rrec_chk u_chk (.*);
