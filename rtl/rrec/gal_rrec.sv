@@ -137,7 +137,7 @@ module gal_rrec
         for (int l = 0; l < Lanes; l++) begin
           int unsigned p;
           p = position(n + DecLogNMin, b, l);
-          source_lane_table[n][b][(p%Lanes)^SlotSwizzle[p/Lanes]] = LaneW'(l);
+          source_lane_table[n][b][(p%Lanes)^int'(SlotSwizzle[p/Lanes])] = LaneW'(l);
         end
       end
     end
@@ -149,7 +149,7 @@ module gal_rrec
         for (int l = 0; l < Lanes; l++) begin
           int unsigned p;
           p = position(n + DecLogNMin, b, l);
-          source_seg_table[n][b][(p%Lanes)^SlotSwizzle[p/Lanes]] = SegW'(p / Lanes);
+          source_seg_table[n][b][(p%Lanes)^int'(SlotSwizzle[p/Lanes])] = SegW'(p / Lanes);
         end
       end
     end
@@ -180,7 +180,7 @@ module gal_rrec
         for (int l = 0; l < Lanes; l++) begin
           int unsigned p;
           p = position(n + DecLogNMin, b, l);
-          source_port_table[n][b][(p%Lanes)^SlotSwizzle[p/Lanes]] =
+          source_port_table[n][b][(p%Lanes)^int'(SlotSwizzle[p/Lanes])] =
               (p / FgWidth) != int'(BeatRows[n][b][0]);
         end
       end
