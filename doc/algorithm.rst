@@ -228,14 +228,16 @@ one cycle at every N, and no beat is split. The recovery rate is 16 LLRs per
 cycle.
 
 Bit selection wraps at N, a multiple of 16, so in repetition mode every
-repeated beat is aligned and uses the slot addresses of the first pass. Each
-slot reads its position, adds the new LLR with saturation and writes the sum
-back in the same cycle. A beat therefore always adds to the sums of the beat
-before it, and no forwarding path is needed. The first pass adds to the
-cleared value 0. The reads for combining use the two row selects of the
-buffer being filled, which gal_tree does not read during a fill. While a beat
-is written, they select the lowest and highest row of the beat, and each slot
-takes its position from one of the two rows.
+repeated beat is aligned and uses the slot addresses of the first pass. A
+beat reads its old sums in the cycle it is accepted, and in the next cycle
+each slot adds the new LLR with saturation and writes the sum back while the
+following beat is read. Consecutive beats of one code never share a position
+when N is 32 or more, so a read never depends on the write of the beat before
+it and there is no forwarding path. The first pass adds to the cleared
+value 0. The reads use the two row selects of the buffer being filled, which
+gal_tree does not read during a fill. During the stream they select the
+lowest and highest row of the incoming beat, and each slot takes its position
+from one of the two rows.
 
 Positions that no beat writes are set before the stream reaches them. The
 first cycle of a fill writes 0 to all 512 positions of the buffer through

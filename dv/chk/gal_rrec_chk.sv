@@ -23,7 +23,10 @@ module gal_rrec_chk
     input logic                                                    preset_q,
     input logic                                                    wr_valid_s1,
     input logic [GatherLanes-1:0]                                  slot_valid_s1,
-    input logic [GatherLanes-1:0][$clog2(DecNMax/GatherLanes)-1:0] slot_seg_s1
+    input logic [GatherLanes-1:0][$clog2(DecNMax/GatherLanes)-1:0] slot_seg_s1,
+    input logic                                                    wr_load,
+    input logic [GatherLanes-1:0]                                  slot_valid,
+    input logic [GatherLanes-1:0][$clog2(DecNMax/GatherLanes)-1:0] slot_seg
 );
 
   logic fill_take;
@@ -140,6 +143,12 @@ module gal_rrec_chk
     assert property (@(posedge clk) disable iff (!rst_n) wr_valid_s1 && slot_valid_s1[j] |->
         (int'(slot_seg_s1[j]) * GatherLanes) >> fill_q.n_log2 == 0)
     else $error("%m: slot %0d written outside the code", j);
+
+    // the old sums of a beat are read while the beat before it is written
+    slot_read_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_load && wr_valid_s1 |->
+        !(slot_valid[j] && slot_valid_s1[j] && slot_seg[j] == slot_seg_s1[j]))
+    else $error("%m: slot %0d read while the beat before wrote the same entry", j);
   end
 
   filled_after_writes :

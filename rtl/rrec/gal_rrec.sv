@@ -211,8 +211,7 @@ module gal_rrec
   logic [Lanes-1:0] slot_valid_s1;
   logic [Lanes-1:0][SegW-1:0] slot_seg_s1;
   logic [Lanes-1:0][LlrW-1:0] slot_llr_s1;
-  logic [Lanes-1:0] slot_port_s1;
-  logic [1:0][RootRowW-1:0] beat_rows_s1;
+  logic [Lanes-1:0][LlrW-1:0] slot_old_s1;
   logic [1:0][RootRows-1:0][FgWidth-1:0][LlrW-1:0] root_q;
   logic [FgWidth-1:0][LlrW-1:0] rd_data_a_q;
   logic [FgWidth-1:0][LlrW-1:0] rd_data_b_q;
@@ -238,6 +237,7 @@ module gal_rrec
   logic [Lanes-1:0] slot_port;
   logic [1:0][RootRowW-1:0] beat_rows;
   logic [BeatIdxW-1:0] beat_next;
+  logic stream_rows;
   logic [1:0][1:0][RootRowW-1:0] row_sel;
   logic [1:0][1:0][FgWidth-1:0][LlrW-1:0] row_data;
   logic [1:0][FgWidth-1:0][LlrW-1:0] fill_row_data;
@@ -251,6 +251,7 @@ module gal_rrec
   assign filled_take = filled_valid_q && srch_rrec_filled_ready;
   assign root_clear = (state_q == FILL_CLEAR);
   assign wr_load = beat_take || (state_q == FILL_FLUSH);
+  assign stream_rows = (state_q == FILL_STREAM) || (state_q == FILL_FLUSH);
 
   assign code_len = (EW + 1)'(1) << job_q.n_log2;
   assign punct_offset = code_len - (EW + 1)'(job_q.e);
@@ -423,17 +424,15 @@ module gal_rrec
       slot_valid_s1 <= slot_valid;
       slot_seg_s1   <= slot_seg;
       slot_llr_s1   <= slot_llr;
-      slot_port_s1  <= slot_port;
-      beat_rows_s1  <= beat_rows;
     end
   end
 
-  // Row reads. The tree never reads the buffer being filled, so while a beat is written the row
-  // selects of that buffer are taken over to read the rows of the beat for combining.
+  // Row reads. The tree never reads the buffer being filled, so during the stream the row selects
+  // of that buffer read the rows of the incoming beat for combining.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      if (wr_valid_s1 && job_q.buffer == 1'(b)) begin
-        row_sel[b] = beat_rows_s1;
+      if (stream_rows && job_q.buffer == 1'(b)) begin
+        row_sel[b] = beat_rows;
       end else begin
         row_sel[b][0] = tree_rrec_root_rd_row_a;
         row_sel[b][1] = tree_rrec_root_rd_row_b;
@@ -451,22 +450,33 @@ module gal_rrec
     slot_row_lane = '0;
     for (int j = 0; j < Lanes; j++) begin
       for (int g = 0; g < Segments; g++) begin
-        slot_row_lane[j][(g*Lanes+(j^int'(SlotSwizzle[g])))%FgWidth] |=
-            (slot_seg_s1[j] == SegW'(g));
+        slot_row_lane[j][(g*Lanes+(j^int'(SlotSwizzle[g])))%FgWidth] |= (slot_seg[j] == SegW'(g));
       end
     end
   end
 
-  // Repetition sums are read and written back in the same cycle, so a beat always adds to the
-  // sum that the beat before it wrote and back-to-back beats need no forwarding.
+  // A beat reads its old sums while the beat before it is written. This needs no forwarding,
+  // because consecutive beats of one code never share an entry when N is 32 or more.
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      slot_old[j] = '0;
+      for (int k = 0; k < FgWidth; k++) begin
+        slot_old[j] |= {LlrW{slot_row_lane[j][k]}} & fill_row_data[slot_port[j]][k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_load) begin
+      slot_old_s1 <= slot_old;
+    end
+  end
+
+  // combine or write
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
       logic signed [LlrW:0] sum;
-      slot_old[j] = '0;
-      for (int k = 0; k < FgWidth; k++) begin
-        slot_old[j] |= {LlrW{slot_row_lane[j][k]}} & fill_row_data[slot_port_s1[j]][k];
-      end
-      sum = {slot_old[j][LlrW-1], slot_old[j]} + {slot_llr_s1[j][LlrW-1], slot_llr_s1[j]};
+      sum = {slot_old_s1[j][LlrW-1], slot_old_s1[j]} + {slot_llr_s1[j][LlrW-1], slot_llr_s1[j]};
       if (root_clear) begin
         slot_wr_data[j] = '0;
       end else if (preset_q) begin
