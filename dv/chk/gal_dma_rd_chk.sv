@@ -19,6 +19,9 @@ module gal_dma_rd_chk
     input logic [DmaRdChannels-1:0][    DmaBurstW-1:0] head_avail,
     input logic                                        issue,
     input logic                                        issue_two,
+    input logic                                        release_one,
+    input logic                                        release_two,
+    input logic [  DmaPageIdxW-1:0]                    release_first,
     input logic                                        issue_part,
     input logic [    DmaBurstW-1:0]                    issue_request_beats,
     input logic [    DmaBurstW-1:0]                    issue_beats,
@@ -31,6 +34,11 @@ module gal_dma_rd_chk
     input logic [  DmaPageIdxW-1:0]                    deliver_page,
     input logic [DmaRdChannels-1:0]                    out_push,
     input logic [DmaRdChannels-1:0]                    out_push_ready,
+    input logic [       AxiIdW-1:0]                    m_axi_arid,
+    input logic [      AxiLenW-1:0]                    m_axi_arlen,
+    input logic                                        m_axi_arvalid,
+    input logic                                        m_axi_arready,
+    input logic [       AxiIdW-1:0]                    m_axi_rid,
     input logic                                        m_axi_rvalid,
     input logic                                        m_axi_rready
 );
@@ -131,6 +139,90 @@ module gal_dma_rd_chk
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rready)
   else $error("%m: read data stalled");
 
+  // reads on the bus, counted from the address and data handshakes alone
+  int unsigned bus_owed_q[DmaPages];
+  int unsigned bus_open_q;
+  logic r_final;
+
+  assign r_final = m_axi_rvalid && m_axi_rready && (bus_owed_q[m_axi_rid] == 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int page = 0; page < DmaPages; page++) bus_owed_q[page] <= 0;
+      bus_open_q <= 0;
+    end else begin
+      for (int page = 0; page < DmaPages; page++) begin
+        if (m_axi_arvalid && m_axi_arready && (m_axi_arid == AxiIdW'(page))) begin
+          bus_owed_q[page] <= int'(m_axi_arlen) + 1;
+        end else if (m_axi_rvalid && m_axi_rready && (m_axi_rid == AxiIdW'(page)) &&
+                     (bus_owed_q[page] != 0)) begin
+          bus_owed_q[page] <= bus_owed_q[page] - 1;
+        end
+      end
+      bus_open_q <= bus_open_q + int'(m_axi_arvalid && m_axi_arready) - int'(r_final);
+    end
+  end
+
+  // shadow of the page claims, by the first page of each read
+  logic [DmaPages-1:0] owned_q;
+  logic [DmaPages-1:0] first_q;
+  logic [DmaPages-1:0] two_q;
+  logic [DmaPages-1:0] sent_q;
+  logic [DmaPages-1:0][DmaPageIdxW-1:0] second_q;
+  logic [DmaPages-1:0][DmaBurstW-1:0] claimed_beats_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+      first_q <= '0;
+      two_q   <= '0;
+      sent_q  <= '0;
+    end else begin
+      if (release_one) begin
+        owned_q[release_first] <= 1'b0;
+        first_q[release_first] <= 1'b0;
+        sent_q[release_first]  <= 1'b0;
+        if (release_two) owned_q[second_q[release_first]] <= 1'b0;
+      end
+      if (m_axi_arvalid && m_axi_arready) sent_q[m_axi_arid] <= 1'b1;
+      if (issue) begin
+        owned_q[page_low]         <= 1'b1;
+        first_q[page_low]         <= 1'b1;
+        two_q[page_low]           <= issue_two;
+        second_q[page_low]        <= page_high;
+        claimed_beats_q[page_low] <= issue_beats;
+        if (issue_two) owned_q[page_high] <= 1'b1;
+      end
+    end
+  end
+
+  bus_reads_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bus_open_q + int'(m_axi_arvalid) <= AxiReadsMax)
+  else $error("%m: %0d reads open on the bus with arvalid %0b", bus_open_q, m_axi_arvalid);
+
+  issue_unclaimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> !owned_q[page_low] && (!issue_two || !owned_q[page_high]))
+  else $error("%m: read issued into a page another read holds");
+
+  ar_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+      owned_q[m_axi_arid] && first_q[m_axi_arid] && !sent_q[m_axi_arid] &&
+      (int'(m_axi_arlen) + 1 == int'(claimed_beats_q[m_axi_arid])))
+  else $error("%m: address of read %0d sent without its own claim", m_axi_arid);
+
+  release_own :
+  assert property (@(posedge clk) disable iff (!rst_n) release_one |->
+      owned_q[release_first] && first_q[release_first] && sent_q[release_first] &&
+      (bus_owed_q[release_first] == 0) && (release_two == two_q[release_first]) &&
+      (!release_two || (deliver_page == second_q[release_first])))
+  else $error("%m: pages of read %0d released before its data or not as claimed", release_first);
+
+  claims_match :
+  assert property (@(posedge clk) disable iff (!rst_n) busy == owned_q)
+  else $error("%m: busy pages %h, claimed pages %h", busy, owned_q);
+
 endmodule
 
 // attached to every gal_dma_rd that is compiled with this file
@@ -150,6 +242,9 @@ bind gal_dma_rd gal_dma_rd_chk u_rd_chk (
     .head_avail         (avail_q),
     .issue              (issue),
     .issue_two          (issue_two),
+    .release_one        (release_one),
+    .release_two        (release_two),
+    .release_first      (deliver_first),
     .issue_part         (issue_part),
     .issue_request_beats(issue_burst.beats),
     .issue_beats        (issue_beats),
@@ -162,6 +257,11 @@ bind gal_dma_rd gal_dma_rd_chk u_rd_chk (
     .deliver_page       (deliver_page),
     .out_push           (out_push),
     .out_push_ready     (unused_out_push_ready),
+    .m_axi_arid         (m_axi_arid),
+    .m_axi_arlen        (m_axi_arlen),
+    .m_axi_arvalid      (m_axi_arvalid),
+    .m_axi_arready      (m_axi_arready),
+    .m_axi_rid          (m_axi_rid),
     .m_axi_rvalid       (m_axi_rvalid),
     .m_axi_rready       (m_axi_rready)
 );
