@@ -68,6 +68,12 @@ module gal_host_chk
     input logic [RingCount-1:0][AxiAddrW-1:0] ring_base,
     input logic [RingCount-1:0][   SlotW-1:0] ring_mask,
     input logic [RingCount-1:0]               ring_aborting,
+    input logic [RingCount-1:0]               ring_enable,
+    input logic [RingCount-1:0]               ring_size_write,
+    input logic [RingCount-1:0]               ring_fetch_eligible,
+    input logic [RingCount-1:0]               ring_job_valid,
+    input logic [RingCount-1:0]               ring_job_encode,
+    input logic                               cpl_size_write,
     input logic [RingCount-1:0]               dec_ring_has_job,
     input logic [RingCount-1:0]               enc_ring_has_job,
     input logic                               fetch_grant,
@@ -473,6 +479,55 @@ module gal_host_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ((cpl_head & ~cpl_mask) == '0) && ((cpl_tail & ~cpl_mask) == '0))
   else $error("%m: completion index outside its size");
+
+  // ring pointers move by one and wrap at the ring size, and a head never passes its tail
+  for (genvar r = 0; r < RingCount; r++) begin : g_pointer
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(ring_size_write[r]) |-> (ring_head[r] == '0))
+    else $error("%m: RING_HEAD not cleared by a RING_SIZE write");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !$past(ring_size_write[r]) && (ring_head[r] != $past(ring_head[r])) |->
+        (ring_head[r] == (($past(ring_head[r]) + SlotW'(1)) & $past(ring_mask[r]))) &&
+        ($past(ring_head[r]) != $past(ring_tail[r])))
+    else $error("%m: RING_HEAD moved other than by one, or past RING_TAIL");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(cpl_size_write) |-> (cpl_tail == '0))
+  else $error("%m: CPL_TAIL not cleared by a CPL_SIZE write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(cpl_size_write) && (cpl_tail != $past(cpl_tail)) |->
+      (cpl_tail == (($past(cpl_tail) + SlotW'(1)) & $past(cpl_mask))))
+  else $error("%m: CPL_TAIL moved other than by one");
+
+  // fetch and dispatch pick the lowest ring with work
+  logic [RingCount-1:0] dec_work;
+  logic [RingCount-1:0] enc_work;
+  logic [RingCount-1:0] below_fetch;
+
+  assign dec_work    = ring_job_valid & ~ring_job_encode & ~ring_aborting;
+  assign enc_work    = ring_job_valid & ring_job_encode & ~ring_aborting;
+  assign below_fetch = (RingCount'(1) << fetch_grant_ring) - RingCount'(1);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_grant |-> ring_enable[fetch_grant_ring] && ((ring_fetch_eligible & below_fetch) == '0))
+  else $error("%m: fetch from a disabled ring or past a lower eligible ring");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(dec_ring_take) && $onehot0(enc_ring_take))
+  else $error("%m: more than one ring taken for one engine");
+
+  for (genvar r = 0; r < RingCount; r++) begin : g_pick
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_ring_take[r] |-> dec_work[r] && ((dec_work & ((RingCount'(1) << r) - 1'b1)) == '0))
+    else $error("%m: decoder job taken from ring %0d without work or past a lower ring", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        enc_ring_take[r] |-> enc_work[r] && ((enc_work & ((RingCount'(1) << r) - 1'b1)) == '0))
+    else $error("%m: encoder job taken from ring %0d without work or past a lower ring", r);
+  end
 
 endmodule
 
