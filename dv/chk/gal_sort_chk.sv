@@ -1,12 +1,25 @@
 module gal_sort_chk
   import gal_pkg::*;
-(
+#(
+    localparam int unsigned GroupSize = 8,
+    localparam int unsigned Groups = CandMax / GroupSize,
+    localparam int unsigned GroupCountW = $clog2(GroupSize + 1),
+    localparam int unsigned SlotCountW = $clog2(ListMax + 1)
+) (
     input logic           clk,
     input logic           rst_n,
     input logic           node_sort_cand_valid,
     input gal_cand_set_t  node_sort_cand,
     input logic           sort_eng_surv_valid,
-    input gal_survivors_t sort_eng_surv
+    input gal_survivors_t sort_eng_surv,
+
+    input logic                                                valid_s1,
+    input logic [ListLogW-1:0]                                 list_log2_s1,
+    input logic [ CandMax-1:0][Groups-1:0][GroupCountW-1:0] beat_count_s1,
+    input logic                                                valid_s2,
+    input logic [ CandMax-1:0]                                 cand_surv_s2,
+    input logic [  Groups-1:0][SlotCountW-1:0]                 group_surv_s2,
+    input logic [ CandMax-1:0][SlotCountW-1:0]                 group_prefix_s2
 );
 
   // candidate sets in flight, oldest last
@@ -136,6 +149,72 @@ module gal_sort_chk
   a_metrics :
   assert property (@(posedge clk) disable iff (!rst_n) sort_eng_surv_valid |-> metrics_ok)
   else $error("gal_sort_chk: survivor metric is not candidate metric minus min_metric");
+
+  // the rule at every stage: a candidate survives when fewer than L valid candidates are ahead
+  typedef logic [CandMax-1:0][Groups-1:0][GroupCountW-1:0] group_count_t;
+
+  function automatic group_count_t ahead_counts(input gal_cand_set_t cands);
+    group_count_t counts;
+    for (int c = 0; c < CandMax; c++) begin
+      for (int g = 0; g < Groups; g++) begin
+        int count;
+        count = 0;
+        for (int i = 0; i < GroupSize; i++) begin
+          int b;
+          b = g * GroupSize + i;
+          count += int'((b != c) && cands.cand[b].valid && ahead(cands, b, c));
+        end
+        counts[c][g] = GroupCountW'(count);
+      end
+    end
+    return counts;
+  endfunction
+
+  function automatic logic [CandMax-1:0] lowest(input gal_cand_set_t cands);
+    group_count_t counts;
+    logic [CandMax-1:0] keep;
+    counts = ahead_counts(cands);
+    for (int c = 0; c < CandMax; c++) begin
+      int rank;
+      rank = 0;
+      for (int g = 0; g < Groups; g++) rank += int'(counts[c][g]);
+      keep[c] = cands.cand[c].valid && (rank < (1 << cands.list_log2));
+    end
+    return keep;
+  endfunction
+
+  a_stage1 :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s1 |->
+      (beat_count_s1 == ahead_counts(hist_set[0])) && (list_log2_s1 == hist_set[0].list_log2))
+  else $error("gal_sort_chk: first-stage counts differ from the candidates ahead");
+
+  logic [CandMax-1:0] keep_s2;
+  logic [Groups-1:0][SlotCountW-1:0] group_keep_s2;
+  logic [CandMax-1:0][SlotCountW-1:0] group_before_s2;
+
+  always_comb begin
+    keep_s2 = lowest(hist_set[1]);
+    for (int g = 0; g < Groups; g++) begin
+      group_keep_s2[g] = SlotCountW'($countones(keep_s2[g*GroupSize+:GroupSize]));
+    end
+    for (int c = 0; c < CandMax; c++) begin
+      group_before_s2[c] = '0;
+      for (int b = (c / GroupSize) * GroupSize; b < c; b++) begin
+        group_before_s2[c] += SlotCountW'(keep_s2[b]);
+      end
+    end
+  end
+
+  a_stage2 :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s2 |->
+      (cand_surv_s2 == keep_s2) && (group_surv_s2 == group_keep_s2) &&
+      (group_prefix_s2 == group_before_s2))
+  else $error("gal_sort_chk: second-stage survivors or their group counts differ from the rule");
+
+  a_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sort_eng_surv_valid |-> ((chosen & ~lowest(set)) == '0))
+  else $error("gal_sort_chk: a survivor has L or more valid candidates ahead of it");
 
   a_node_last :
   assert property (@(posedge clk) disable iff (!rst_n)
