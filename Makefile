@@ -29,6 +29,7 @@ TEST_TARGETS :=
 -include $(sort $(wildcard dv/unit/*/*.mk))
 -include dv/tb/tb.mk
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test synth pnr
 

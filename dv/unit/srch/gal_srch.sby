@@ -7,6 +7,7 @@ bmc: mode bmc
 bmc: depth 24
 cover: mode cover
 cover: depth 24
+timeout 1500
 multiclock off
 
 [engines]

@@ -94,6 +94,7 @@ make lint test elab mutants
 | `test` | every unit testbench, the model self-test and the top-level tests, on fixed seeds from random initial state with assertions on; a listed known failure is reported but does not fail the run, and a listed one that did not run fails it |
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each applied to a copy and run against its test |
+| `formal` | the SymbiYosys proofs of gal_sort, gal_dma_rd, gal_host and gal_srch in `dv/formal/README.md`, each with its mode, depth, engine and time bound; an undecided or timed-out proof fails, and one listed in `dv/formal/known_failures.txt` is reported but does not fail the run |
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold |
 | `synth [SYNTH_TOP=<module>]` | synthesis and pre-placement timing at the slow corner of the whole design or of one unit, with slack, cells and area per unit |

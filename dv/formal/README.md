@@ -1,0 +1,64 @@
+# Formal proofs
+
+`make formal` runs one SymbiYosys task per row of the table below and prints
+one `TEST formal_<unit>_<task>` line for each, with its wall-clock time. A
+task passes only on its own `DONE (PASS)` line, so a failed, undecided,
+timed-out or crashed run fails. Every task has a `timeout` in its sby file
+(120 s to 1,500 s), and the make rule stops a run after 1,800 s. Proofs listed in
+`dv/formal/known_failures.txt` are reported but do not fail the target.
+
+Each wrapper (`gal_<unit>_formal.sv`) holds the unit, resets it in the first
+cycle, constrains its inputs and states the properties as immediate
+assertions, because Yosys takes no SVA implications. The same properties are
+concurrent assertions in the unit's bound checker in `dv/chk/`, so the unit
+testbenches check them in simulation too.
+
+## Proofs
+
+| task | mode, depth | engine | properties |
+|---|---|---|---|
+| `sort:rule` | k-induction, 5 | smtbmc yices | each stage holds the valid bits, metrics, list size and `node_last` of the candidate set taken one and two stages earlier, the first stage holds for every candidate the count of valid candidates ahead of it (lower metric, or equal metric and lower index) in each group of eight, the second stage keeps exactly the valid candidates with fewer than L valid candidates ahead along with their count in each group and ahead of each candidate within its group, and the output is valid exactly `SortLatency` cycles after its input with `node_last` passed through |
+| `sort:slots` | k-induction, 5 | smtbmc yices | at the output, every survivor is a valid candidate kept by the rule, the survivors are in ascending candidate order and packed from slot 0, and each metric is its candidate metric minus `min_metric` |
+| `sort:selection` | k-induction, 5 | smtbmc yices | the survivor count is min(L, valid candidates), every survivor is ahead of every valid candidate left out, and `min_metric` is the lowest survivor metric |
+| `dma_rd:flight` | BMC, 12 | abc bmc3 | reads open on the bus, counted from the AR and R handshakes, plus a pending `arvalid`, never exceed 8 |
+| `dma_rd:issue` | BMC, 11 | abc bmc3 | a read is issued only into pages no other read holds, and claims two distinct pages for a burst of more than 8 beats |
+| `dma_rd:address` | BMC, 10 | abc bmc3 | each AR carries the first page of a claim of its own as its id, with `arlen` + 1 equal to the claimed beats, and goes out once |
+| `dma_rd:release` | BMC, 8 | abc bmc3 | pages are released as they were claimed, by the read that holds them, and the busy pages are exactly the claimed ones |
+| `dma_rd:data` | BMC, 8 | abc bmc3 | a read's pages are released only after its address was sent and its last data beat arrived |
+| `dma_rd:cover` | cover, 12 | smtbmc yices | 8 reads in flight, every page busy, and a two-page read into a page used before are reached |
+| `host:rings` | BMC, 16 | abc bmc3 | ring heads and tails stay below the ring size, a head moves only by one with wrap or to 0 on a RING_SIZE write, and never from an empty ring |
+| `host:dispatch` | BMC, 16 | abc bmc3 | a fetch is granted only to an enabled, non-aborting, non-empty ring with no lower eligible ring, and each engine takes at most one job a cycle, only with RUN set and FATAL clear, from a ring holding a job for that engine with no lower ring holding one |
+| `host:completion` | BMC, 16 | abc bmc3 | CPL_HEAD and CPL_TAIL stay below the ring size, CPL_TAIL moves only by one with wrap or to 0 on a CPL_SIZE write, and no record is requested while the completion ring is full |
+| `host:cover` | cover, 16 | smtbmc yices | a dispatch, a ring head wrapping from 1 to 0, and the writer waiting on a full completion ring are reached |
+| `srch:bmc`, `srch:cover` | BMC and cover, 24 | abc bmc3, smtbmc boolector | the gal_srch proof in `dv/unit/srch/gal_srch.sby` |
+
+The gal_sort proofs are at full size (32 candidates, 12-bit metrics, L up to
+8), because the candidate count and metric width are package constants
+rather than parameters of `gal_sort`. The wrapper carries the rule's own
+results for each input set through registers with the stage enables of
+`gal_sort`, so that each stage is compared with the rule one step at a time.
+
+## Bounds
+
+A BMC depth counts cycles from reset. The cover tasks show what the depth
+reaches. In gal_dma_rd, a read that ends is released at the earliest at cycle
+6, every page is busy at cycle 9, and 8 reads are open at cycle 10. In
+gal_host, a descriptor is dispatched at cycle 15 from reset, after the
+register writes that enable a ring, set its tail and set RUN.
+
+## Environment
+
+The memory side answers only accepted requests. A read data beat carries the
+id of an accepted read with beats still owed, a descriptor read returns its
+beats with `last` on the final one, and a completion write gets its response
+after its request and beat. An engine returns a done only for a ring with a
+job open at that engine. Software never moves RING_TAIL back over a
+descriptor, and it advances CPL_HEAD only over records in memory, including
+a record whose write response has not yet arrived.
+
+Two wrappers replace a module with a free version. `gal_ram_1r1w_free.sv`
+returns unconstrained read data from the read buffer of gal_dma_rd, and
+`gal_host_check_free.sv` gives an unconstrained descriptor verdict with the
+checker's latency. No property depends on buffer data or on which
+descriptors are malformed, and the free versions allow every behavior of the
+real ones.
