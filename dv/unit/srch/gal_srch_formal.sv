@@ -275,6 +275,7 @@ module gal_srch_formal
     rd_req_q        <= srch_dma_rd_req;
   end
 
+`ifdef GAL_SRCH_HELD
   always_comb begin
     if (!init_q) begin
       if (done_held_q) assert (srch_host_done_valid && srch_host_done == done_q);
@@ -288,6 +289,7 @@ module gal_srch_formal
       if (rd_req_held_q) assert (srch_dma_rd_req_valid && srch_dma_rd_req == rd_req_q);
     end
   end
+`endif
 
   // ownership and ordering
   logic wr_req_new;
@@ -298,6 +300,7 @@ module gal_srch_formal
 
   always_comb begin
     if (!init_q) begin
+`ifdef GAL_SRCH_BUFFERS
       if (u_dut.job_valid_q == '0) begin
         assert (u_dut.u_front.pair_busy_q == '0 && !u_dut.u_front.code_full_q &&
                 !u_dut.u_front.ready_full_q && !engine_running_q);
@@ -317,10 +320,13 @@ module gal_srch_formal
                 build_tag_q[srch_tree_start.buffer] == srch_tree_start.tag);
       end
       if (srch_eng_abort) assert (engine_running_q);
+`endif
+`ifdef GAL_SRCH_JOBS
       if (srch_host_done_valid) assert (jobs_out_q != '0);
       assert (jobs_out_q <= CountW'(SrchJobSlots + 1));
       if (wr_req_new) assert (!u_dut.job_aborted_q[u_dut.u_hit.job_q]);
       if (done_new) assert (!(wr_rsp_owed_q != '0 && write_job_q == retired_job_q));
+`endif
     end
   end
 

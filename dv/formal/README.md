@@ -30,7 +30,10 @@ testbenches check them in simulation too.
 | `host:dispatch` | BMC, 16 | abc bmc3 | a fetch is granted only to an enabled, non-aborting, non-empty ring with no lower eligible ring, and each engine takes at most one job a cycle, only with RUN set and FATAL clear, from a ring holding a job for that engine with no lower ring holding one |
 | `host:completion` | BMC, 16 | abc bmc3 | CPL_HEAD and CPL_TAIL stay below the ring size, CPL_TAIL moves only by one with wrap or to 0 on a CPL_SIZE write, and no record is requested while the completion ring is full |
 | `host:cover` | cover, 16 | smtbmc yices | a dispatch, a ring head wrapping from 1 to 0, and the writer waiting on a full completion ring are reached |
-| `srch:bmc`, `srch:cover` | BMC and cover, 24 | abc bmc3, smtbmc boolector | the gal_srch proof in `dv/unit/srch/gal_srch.sby` |
+| `srch:held` | BMC, 24 | abc bmc3 | every gal_srch output stays valid and unchanged until taken |
+| `srch:buffers` | BMC, 24 | abc bmc3 | an idle gal_srch holds no buffer pair, code request or engine start, a buffer is filled or built only while neither the engine nor another fill or build holds it, and the engine starts only on a filled and built buffer of the same tag and is aborted only while running |
+| `srch:jobs` | BMC, 24 | abc bmc3 | a done is given only for an open job and at most `SrchJobSlots` + 1 are open, no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
+| `srch:cover` | cover, 24 | smtbmc boolector | a whole DECODE job with one hit record is reached |
 
 The gal_sort proofs are at full size (32 candidates, 12-bit metrics, L up to
 8), because the candidate count and metric width are package constants
@@ -41,10 +44,12 @@ results for each input set through registers with the stage enables of
 ## Bounds
 
 A BMC depth counts cycles from reset. The cover tasks show what the depth
-reaches. In gal_dma_rd, a read that ends is released at the earliest at cycle
-6, every page is busy at cycle 9, and 8 reads are open at cycle 10. In
-gal_host, a descriptor is dispatched at cycle 15 from reset, after the
-register writes that enable a ring, set its tail and set RUN.
+reaches. In gal_dma_rd, a released page is claimed again at cycle 6, every
+page is busy at cycle 9, and 8 reads are open at cycle 10, so the release
+and data tasks at depth 8 see pages released and claimed again but not the
+buffer full. In gal_host, a descriptor is dispatched at cycle 15, after the
+register writes that enable a ring, set its tail and set RUN, and the
+completion writer waits on a full ring at cycle 12.
 
 ## Environment
 
