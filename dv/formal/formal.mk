@@ -4,7 +4,7 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_PROOFS := sort:rule sort:slots sort:selection \
   dma_rd:flight dma_rd:issue dma_rd:address dma_rd:release dma_rd:data dma_rd:cover \
   host:rings host:dispatch host:completion host:cover \
-  srch:held srch:buffers srch:jobs srch:cover
+  srch:held srch:buffers srch:jobs srch:writes srch:cover
 
 # a proof passes only on its own DONE (PASS) line, so a failed, undecided, timed-out or crashed
 # run fails; the wall-clock bound here only catches a run that hangs past its own timeout

@@ -3,6 +3,7 @@ bmc
 held
 buffers
 jobs
+writes
 cover
 
 [options]
@@ -14,12 +15,15 @@ buffers: mode bmc
 buffers: depth 24
 jobs: mode bmc
 jobs: depth 24
+writes: mode bmc
+writes: depth 24
 cover: mode cover
 cover: depth 24
 bmc: timeout 1500
 held: timeout 1500
 buffers: timeout 1500
 jobs: timeout 600
+writes: timeout 1500
 cover: timeout 1500
 multiclock off
 
@@ -28,13 +32,15 @@ bmc: abc bmc3
 held: abc bmc3
 buffers: abc bmc3
 jobs: abc bmc3
+writes: abc bmc3
 cover: smtbmc boolector
 
 [script]
-bmc: read_slang -D GAL_SRCH_HELD -D GAL_SRCH_BUFFERS -D GAL_SRCH_JOBS --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
+bmc: read_slang -D GAL_SRCH_HELD -D GAL_SRCH_BUFFERS -D GAL_SRCH_JOBS -D GAL_SRCH_WRITES --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
 held: read_slang -D GAL_SRCH_HELD --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
 buffers: read_slang -D GAL_SRCH_BUFFERS --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
 jobs: read_slang -D GAL_SRCH_JOBS --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
+writes: read_slang -D GAL_SRCH_WRITES --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
 cover: read_slang --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
 prep -top gal_srch_formal
 async2sync

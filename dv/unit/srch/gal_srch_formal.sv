@@ -324,6 +324,8 @@ module gal_srch_formal
 `ifdef GAL_SRCH_JOBS
       if (srch_host_done_valid) assert (jobs_out_q != '0);
       assert (jobs_out_q <= CountW'(SrchJobSlots + 1));
+`endif
+`ifdef GAL_SRCH_WRITES
       if (wr_req_new) assert (!u_dut.job_aborted_q[u_dut.u_hit.job_q]);
       if (done_new) assert (!(wr_rsp_owed_q != '0 && write_job_q == retired_job_q));
 `endif

@@ -32,8 +32,9 @@ testbenches check them in simulation too.
 | `host:cover` | cover, 16 | smtbmc yices | a dispatch, a ring head wrapping from 1 to 0, and the writer waiting on a full completion ring are reached |
 | `srch:held` | BMC, 24 | abc bmc3 | every gal_srch output stays valid and unchanged until taken |
 | `srch:buffers` | BMC, 24 | abc bmc3 | an idle gal_srch holds no buffer pair, code request or engine start, a buffer is filled or built only while neither the engine nor another fill or build holds it, and the engine starts only on a filled and built buffer of the same tag and is aborted only while running |
-| `srch:jobs` | BMC, 24 | abc bmc3 | a done is given only for an open job and at most `SrchJobSlots` + 1 are open, no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
-| `srch:cover` | cover, 24 | smtbmc boolector | a whole DECODE job with one hit record is reached |
+| `srch:jobs` | BMC, 24 | abc bmc3 | a done is given only for an open job, and at most `SrchJobSlots` + 1 jobs are open |
+| `srch:writes` | BMC, 24 | abc bmc3 | no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
+| `srch:cover` | cover, 24 | smtbmc boolector | a job that completes with one hit is reached |
 
 The gal_sort proofs are at full size (32 candidates, 12-bit metrics, L up to
 8), because the candidate count and metric width are package constants
