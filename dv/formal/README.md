@@ -36,6 +36,12 @@ testbenches check them in simulation too.
 | `srch:writes` | BMC, 24 | abc bmc3 | no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
 | `srch:cover` | cover, 24 | smtbmc boolector | a job that completes with one hit is reached |
 
+A run of `make formal` on the shared 8-core machine took 21.5 minutes of wall
+time and 10.7 minutes of processor time. The three known failures spend
+their full bounds (844 s), gal_sort's rule proof took 86 s, the gal_srch
+tasks 98 s, 92 s, 65 s and 31 s, and every gal_dma_rd and gal_host task 4 s to
+16 s.
+
 The gal_sort proofs are at full size (32 candidates, 12-bit metrics, L up to
 8), because the candidate count and metric width are package constants
 rather than parameters of `gal_sort`. The wrapper carries the rule's own
