@@ -33,6 +33,7 @@ TEST_TARGETS :=
 -include $(sort $(wildcard dv/unit/*/*.mk))
 -include dv/tb/tb.mk
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 include dv/cov/cov.mk
 
 # these testbenches take minutes to compile with optimization and seconds to run without it,

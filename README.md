@@ -95,6 +95,7 @@ fails fails the run, and the later stages still run.
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
 | `mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `dv/mutants/units.txt`, each applied to a copy and run against its unit's test until the first failing test line, and the proof of every row waived as equivalent |
 | `mutants-eqy` | the eqy proofs of the rows waived as equivalent, each stopped after 30 minutes (`EQY_TIMEOUT`); a proof that does not pass fails |
+| `formal` | the SymbiYosys proofs of gal_sort, gal_dma_rd, gal_host and gal_srch in `dv/formal/README.md`, each with its mode, depth, engine and time bound; an undecided or timed-out proof fails, and one listed in `dv/formal/known_failures.txt` is reported but does not fail the run |
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold |
 | `test-top-noise [NOISE_FRAMES=<n>]` | the top-level noise-time test with 200 noise frames per level unless given |
