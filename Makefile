@@ -30,7 +30,7 @@ TEST_TARGETS :=
 -include dv/tb/tb.mk
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test synth pnr
+.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-report
 
 all: lint test elab
 
@@ -67,12 +67,21 @@ UNIT_DIR ?= $(patsubst gal_%,%,$(UNIT))
 FLOW_HOME ?= /opt/orfs/flow
 NUM_CORES ?= 4
 
+PNR_WORK = $(abspath $(BUILD)/pnr/$(UNIT))
+PNR_FLOW = $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(UNIT) \
+  UNIT_F=$(abspath rtl/$(UNIT_DIR)/$(UNIT_DIR).f) \
+  WORK_HOME=$(PNR_WORK) GAL_LAYOUT=1 NUM_CORES=$(NUM_CORES)
+
 pnr:
-	@mkdir -p $(BUILD)/pnr/$(UNIT)
-	$(MAKE) -C $(BUILD)/pnr/$(UNIT) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(UNIT) \
-	  UNIT_F=$(abspath rtl/$(UNIT_DIR)/$(UNIT_DIR).f) \
-	  WORK_HOME=$(abspath $(BUILD)/pnr/$(UNIT)) NUM_CORES=$(NUM_CORES)
+	@mkdir -p $(PNR_WORK)
+	$(PNR_FLOW)
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) RUN_LOG_NAME_STEM=corners
+	python3 syn/pnr_report.py $(PNR_WORK) $(UNIT)
+
+# the README row of a finished run: make pnr-report UNIT=<module>
+pnr-report:
+	python3 syn/pnr_report.py $(PNR_WORK) $(UNIT)
 
 # synthesis and pre-placement timing of the whole design or of one unit:
 # make synth [SYNTH_TOP=<module>]
