@@ -5,7 +5,12 @@ package gal_pkg;
 
   // build
   localparam int unsigned DecLogNMin = 5;
+`ifdef GAL_PNR_REDUCED
+  // reduced layout build at N = 256, with FgWidth kept at 64 for gal_tree's stage row map
+  localparam int unsigned DecLogNMax = 8;
+`else
   localparam int unsigned DecLogNMax = 9;
+`endif
   localparam int unsigned DecNMax = 1 << DecLogNMax;
   localparam int unsigned EncLogNMax = 10;
   localparam int unsigned EncNMax = 1 << EncLogNMax;

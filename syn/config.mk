@@ -8,6 +8,15 @@ export UNIT_F ?= $(SYN_DIR)../rtl/gal.f
 export VERILOG_FILES = $(SYN_DIR)../rtl/gal_pkg.sv $(shell $(SYN_DIR)files.sh $(SYN_DIR)../rtl/common/common.f) \
   $(filter-out %/gal_pkg.sv %/common/%,$(shell $(SYN_DIR)files.sh $(UNIT_F)))
 export VERILOG_DEFINES = -D GAL_ASAP7_MACROS
+
+# units past 40,000 cells are laid out at the reduced build of gal_pkg, and synthesized at full size
+PNR_REDUCED_UNITS = gal_tree gal_crc gal_enc gal_rrec
+ifeq ($(GAL_LAYOUT),1)
+ifneq ($(filter $(DESIGN_NAME),$(PNR_REDUCED_UNITS)),)
+export VERILOG_DEFINES += -D GAL_PNR_REDUCED
+endif
+endif
+
 export SDC_FILE = $(SYN_DIR)constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
