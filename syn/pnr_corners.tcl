@@ -16,8 +16,9 @@ set report [open $report_path.tmp w]
 
 # worst slack per corner
 foreach corner $::env(CORNERS) {
-  foreach {check flag} {setup -max hold -min} {
-    set paths [find_timing_paths $flag -corner $corner -group_path_count 1 -sort_by_slack]
+  foreach {check delay} {setup max hold min} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
+      -sort_by_slack]
     if { ![llength $paths] } {
       error "no $check path at corner $corner"
     }
