@@ -97,7 +97,8 @@ make lint test elab mutants
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold |
 | `synth [SYNTH_TOP=<module>]` | synthesis and pre-placement timing at the slow corner of the whole design or of one unit, with slack, cells and area per unit |
-| `pnr UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc` |
+| `pnr UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, then the layout report below |
+| `pnr-report UNIT=<module>` | the layout table row of a finished `pnr` run |
 | `cells-enc` | the cell count of gal_enc from a generic Yosys synthesis |
 
 A clean `.ci/run` on 8 cores took 27 minutes: lint 65 s, test 903 s,
@@ -136,10 +137,55 @@ those from TS 38.212 in `dv/py/model_nr.py`, `dv/py/nr_polar.py` and
 | encoder output at E = 8,192 | 32 coded bits per cycle (plan) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
 | reads in flight on one large gather, memory latency 0, 40 and 100 | 8 | 8 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
 | CCE gather of an AL16 candidate (112 read beats) | front end within 600 cycles | 112 cycles at latency 40, 166 at latency 100 | `test-dma` |
-| clock, units alone, inputs 500 ps after the clock | 600 MHz, ASAP7 slow corner | setup slack gal_host +465 ps, gal_srch +318 ps, gal_sort +379 ps, gal_rrec +651 ps, gal_crc +313 ps (gal_crc before the abandonment rule) | `synth SYNTH_TOP=<module>` |
+| clock, units alone, inputs 500 ps after the clock | 600 MHz, ASAP7 slow corner | setup slack gal_host +465 ps, gal_srch +318 ps, gal_sort +379 ps, gal_rrec +651 ps, gal_crc +313 ps (gal_crc before the abandonment rule), gal_dma +127 ps, gal_cons +816 ps | `synth SYNTH_TOP=<module>` |
 | clock, whole design | 600 MHz, ASAP7 slow corner | not measured, see the known issues | `synth` |
-| clock, gal_sort layout | 600 MHz at WC, no hold violation at BC | after global routing setup slack +223 ps (fmax 692 MHz) and no hold violation; stopped in detailed routing | `pnr UNIT=gal_sort CORE_UTILIZATION=30 PLACE_DENSITY=0.50` |
+| clock, gal_sort layout | 600 MHz at WC, no hold violation at BC | after global routing setup slack +223 ps (fmax 692 MHz) and no hold violation, detailed routing not finished | `pnr UNIT=gal_sort` |
 | cells of gal_enc | none | 81,314 (generic Yosys synthesis) | `cells-enc` |
+
+## Layout
+
+`make pnr UNIT=<module>` takes one unit through the stock OpenROAD flow on
+ASAP7 at 1,667 ps, from the one config `syn/config.mk` and the one SDC
+`syn/constraint.sdc`. The SDC gives every data port a maximum delay of 500 ps
+and a minimum delay of 50 ps, and the flow times the slow (WC) and fast (BC)
+corners. After the flow, `syn/pnr_corners.tcl` loads the final database with
+its extracted parasitics and writes the worst setup and hold slack at each
+corner, the nets left without a wire, the cells, the core area and the
+utilization. `syn/pnr_report.py` then prints one table row for the unit
+from that report, the router's DRC report and the stage logs, with the
+columns unit, setup slack at WC, hold slack at BC, router DRC violations,
+unrouted nets, cells, core area, utilization, wall time, peak memory and make
+target. The same row comes from `make pnr-report UNIT=<module>` on a
+finished run. The script exits non-zero when a report or a stage summary is
+missing, a line does not parse, or the run has a DRC violation, an unrouted
+net or a negative slack. No unit has finished the flow yet (see the known
+issues).
+
+Cells exclude fillers, decaps and tap cells. Utilization is the area of every
+other instance over the core area. Wall time is the sum of the flow's stage
+times, and peak memory the largest of them.
+
+| unit | cells after synthesis | make target |
+|---|---|---|
+| gal_dma | 27,658 | `synth SYNTH_TOP=gal_dma` |
+| gal_srch | 29,862 | `synth SYNTH_TOP=gal_srch` |
+| gal_host | 35,167 | `synth SYNTH_TOP=gal_host` |
+| gal_cons | 65,090 | `synth SYNTH_TOP=gal_cons` |
+
+Most units use the config's defaults (45% core utilization, placement
+density 0.60). gal_sort is placed at 30% and 0.50, because its 580 ports and
+the hold buffers on its inputs crowd the edges of a small die, and because
+the compare of every pair of its 32 metrics sends each metric to 31
+comparators.
+
+Units past 40,000 cells at full size (gal_tree, gal_crc, gal_enc and
+gal_rrec) are laid out at a reduced build. `syn/config.mk` defines
+`GAL_PNR_REDUCED` for them in layout runs only, and `make synth` stays at full
+size. The reduced build in `rtl/gal_pkg.sv` lowers `DecLogNMax` from 9 to 8
+(N up to 256) and keeps `ListMax` = 8, `NodeMax` = 32 and `FgWidth` = 64.
+At that size gal_tree, gal_rrec, gal_crc and gal_enc pass slang with no
+warning, and Verilator `-Wall` passes on all but gal_tree (see the known
+issues).
 
 ## Known issues
 
@@ -167,17 +213,46 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   `syn/config.mk`), one was killed for lack of memory at 7.9 GB before
   technology mapping, and a third was stopped after an hour, still in
   Yosys's generic optimization, to leave the machine to the CI run. The
-  list-step loop and the units not timed alone (gal_tree, gal_node,
-  gal_cons, gal_dma and gal_enc) therefore have no timing figure.
+  list-step loop and the units not timed alone (gal_tree, gal_node and
+  gal_enc) therefore have no timing figure.
 - gal_crc (91,479 cells before the abandonment rule added its multipliers),
   gal_rrec (117,994) and gal_enc (81,314) are past the 40,000-cell single
-  layout run, and none has a reduced-size layout config. gal_crc copies the
-  decided bits of every slot through survivor multiplexers at every list
-  step, and gal_rrec has a saturating adder per root entry. A traceback store
-  and per-lane adders would remove most of that, and neither is built.
-- `make pnr UNIT=gal_sort` was stopped in detailed routing (7,212 open
-  violations at 70% of the first pass, 11 GB), so its figures are from global
-  routing. No other unit has a layout run.
+  layout run. gal_crc copies the decided bits of every slot through survivor
+  multiplexers at every list step, and gal_rrec has a saturating adder per
+  root entry. A traceback store and per-lane adders would remove most of
+  that, and neither is built.
+- The reduced layout build leaves gal_crc and gal_enc at full size, because
+  neither depends on `DecLogNMax`. Lowering `EncLogNMax` to 9 breaks the port
+  widths of gal_enc_asm's mask RAM (`EncChunkW` is fixed at 4) and of
+  gal_cons_rank's ROM. gal_crc and gal_enc therefore have no layout config
+  under 40,000 cells, and the cell counts of gal_rrec and gal_tree at the
+  reduced build have not been measured.
+- `FgWidth` cannot be reduced. `FgLogWidth`, `FgChunkW`, `LlrRows`,
+  `LlrRowW` and `RootRowW` are fixed numbers in the package, and gal_tree_fg
+  maps the stage rows of levels 8, 7 and 6 for 64-wide rows. N = 128 is not
+  possible either, because gal_tree_psum's chunk select is left with no bits
+  (slang reports a reversed range at gal_tree's `exec_psum_read_chunk`
+  connection).
+- At the reduced build Verilator `-Wall` warns on gal_tree_exec, where the
+  4-bit level indexes the node's 8-bit first bit position (`cur_base`).
+- gal_rrec's unit test fails at the reduced build in its directed N = 512
+  fill, which the checker's `fill_mode_fits` property rejects. With that one
+  fill at N = 256 in a copy of the testbench, seeds 1 to 3 pass.
+- gal_sort has no routed layout, because the detailed router runs out of
+  memory in its first pass. Global routing ends with no overflow and 24% of
+  the routing resource used, after 1,981 hold buffers were added on the
+  inputs. One run was stopped at 70% of the first pass with 7,212 open
+  violations at 11 GB. In the next, at 4 threads, memory rose from 1.5 GB at
+  the start of the pass to 5.3 GB at 10% and 8.6 GB at 20%, with no
+  violation yet, and the run was killed for lack of memory at 9.4 GB. At 2
+  threads it reached 4.9 GB at 10% and was stopped at 7.1 GB, so the growth
+  does not come from the thread count. Its cause within the router has not
+  been found.
+- gal_cons has 65,090 cells after synthesis, past the 40,000-cell single
+  layout run, and has no reduced layout config. The reduced build was not
+  checked on it.
+- gal_node's cell count has not been measured. Its synthesis for the count
+  was stopped for lack of memory on the shared machine.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
 - `make elab` passes with two slang warnings on block-local temporaries in
