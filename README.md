@@ -248,6 +248,17 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   threads it reached 4.9 GB at 10% and was stopped at 7.1 GB, so the growth
   does not come from the thread count. Its cause within the router has not
   been found.
+- `make pnr UNIT=gal_dma` stops in clock tree synthesis. Hold repair at BC
+  finds 1,529 endpoints with hold violations, the worst at -233 ps, and
+  reaches the resizer's buffer limit after 5,819 buffers with -89 ps left.
+  The worst endpoints are registers loaded from the unit's ports (the
+  read-address valid, the request splitters' address registers and the read
+  data register). The SDC measures the 50 ps minimum input delay from the
+  ideal clock edge, while the capturing registers see the propagated clock's
+  insertion delay, so every short path from a port needs hold buffers.
+  gal_sort took 1,981 of them for the same reason. A minimum input delay
+  that accounts for the launching unit's own clock insertion delay has not
+  been chosen.
 - gal_cons has 65,090 cells after synthesis, past the 40,000-cell single
   layout run, and has no reduced layout config. The reduced build was not
   checked on it.
