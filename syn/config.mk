@@ -35,7 +35,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # RAM wrapper, so the limit is raised to the largest table only.
 export SYNTH_MEMORY_MAX_BITS = 10240
 
-# gal_sort carries 580 ports and a compare of every pair of its 32 metrics
+# gal_sort carries 582 ports and a compare of every pair of its 32 metrics
 ifeq ($(DESIGN_NAME),gal_sort)
 # room along the edges for the pins and the hold buffers on every input
 export CORE_UTILIZATION ?= 30

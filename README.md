@@ -173,7 +173,7 @@ times, and peak memory the largest of them.
 | gal_cons | 65,090 | `synth SYNTH_TOP=gal_cons` |
 
 Most units use the config's defaults (45% core utilization, placement
-density 0.60). gal_sort is placed at 30% and 0.50, because its 580 ports and
+density 0.60). gal_sort is placed at 30% and 0.50, because its 582 ports and
 the hold buffers on its inputs crowd the edges of a small die, and because
 the compare of every pair of its 32 metrics sends each metric to 31
 comparators.
