@@ -248,12 +248,13 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   threads it reached 4.9 GB at 10% and was stopped at 7.1 GB, so the growth
   does not come from the thread count. Its cause within the router has not
   been found.
-- `make pnr UNIT=gal_dma` stops in clock tree synthesis. Hold repair at BC
-  finds 1,529 endpoints with hold violations, the worst at -233 ps, and
-  reaches the resizer's buffer limit after 5,819 buffers with -89 ps left.
-  The worst endpoints are registers loaded from the unit's ports (the
-  read-address valid, the request splitters' address registers and the read
-  data register). The SDC measures the 50 ps minimum input delay from the
+- `make pnr UNIT=gal_dma` and `make pnr UNIT=gal_srch` stop in clock tree
+  synthesis. Hold repair finds 1,529 endpoints with hold violations in
+  gal_dma (the worst at -233 ps) and 2,305 in gal_srch (-221 ps), and reaches
+  the resizer's buffer limit after 5,819 and 6,173 buffers with -89 ps and
+  -101 ps left. The worst endpoints are registers loaded from the unit's
+  ports (in gal_dma the read-address valid, the request splitters' address
+  registers and the read data register). The SDC measures the 50 ps minimum input delay from the
   ideal clock edge, while the capturing registers see the propagated clock's
   insertion delay, so every short path from a port needs hold buffers.
   gal_sort took 1,981 of them for the same reason. A minimum input delay
