@@ -252,14 +252,14 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   synthesis. Hold repair finds 1,529 endpoints with hold violations in
   gal_dma (the worst at -233 ps) and 2,305 in gal_srch (-221 ps), and reaches
   the resizer's buffer limit after 5,819 and 6,173 buffers with -89 ps and
-  -101 ps left. The worst endpoints are registers loaded from the unit's
-  ports (in gal_dma the read-address valid, the request splitters' address
-  registers and the read data register). The SDC measures the 50 ps minimum input delay from the
-  ideal clock edge, while the capturing registers see the propagated clock's
-  insertion delay, so every short path from a port needs hold buffers.
-  gal_sort took 1,981 of them for the same reason. A minimum input delay
-  that accounts for the launching unit's own clock insertion delay has not
-  been chosen.
+  -101 ps left. Judging by their names, the worst endpoints are registers
+  loaded from the unit's ports (in gal_dma the read-address valid, the
+  request splitters' address registers and the read data register). The SDC
+  measures the 50 ps minimum input delay from the ideal clock edge, while the
+  capturing registers see the propagated clock's insertion delay, so every
+  short path from a port needs hold buffers. gal_sort took 1,981 of them for
+  the same reason. A minimum input delay that accounts for the launching
+  unit's own clock insertion delay has not been chosen.
 - gal_cons has 65,090 cells after synthesis, past the 40,000-cell single
   layout run, and has no reduced layout config. The reduced build was not
   checked on it.
