@@ -8,6 +8,15 @@ export UNIT_F ?= $(SYN_DIR)../rtl/gal.f
 export VERILOG_FILES = $(SYN_DIR)../rtl/gal_pkg.sv $(shell $(SYN_DIR)files.sh $(SYN_DIR)../rtl/common/common.f) \
   $(filter-out %/gal_pkg.sv %/common/%,$(shell $(SYN_DIR)files.sh $(UNIT_F)))
 export VERILOG_DEFINES = -D GAL_ASAP7_MACROS
+
+# units past 40,000 cells are laid out at the reduced build of gal_pkg, and synthesized at full size
+PNR_REDUCED_UNITS = gal_tree gal_crc gal_enc gal_rrec
+ifeq ($(GAL_LAYOUT),1)
+ifneq ($(filter $(DESIGN_NAME),$(PNR_REDUCED_UNITS)),)
+export VERILOG_DEFINES += -D GAL_PNR_REDUCED
+endif
+endif
+
 export SDC_FILE = $(SYN_DIR)constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -25,6 +34,14 @@ export GDS_ALLOW_EMPTY = fake.*
 # constant tables that map to logic. Every RAM above 4,096 bits goes to a macro through the
 # RAM wrapper, so the limit is raised to the largest table only.
 export SYNTH_MEMORY_MAX_BITS = 10240
+
+# gal_sort carries 582 ports and a compare of every pair of its 32 metrics
+ifeq ($(DESIGN_NAME),gal_sort)
+# room along the edges for the pins and the hold buffers on every input
+export CORE_UTILIZATION ?= 30
+# every metric fans out to 31 comparators, so the matrix is spread for the router
+export PLACE_DENSITY ?= 0.50
+endif
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
