@@ -18,6 +18,8 @@ module gal_tree_chk
     input logic                         tree_rrec_root_rd_en,
     input logic                         tree_cons_sched_rd_en,
     input logic                         tree_node_go,
+    input logic                         stop_seen,
+    input logic                         tree_node_flush,
     input logic           [ListMax-1:0] slot_valid_q,
     input logic           [        1:0] fg_stage_valid
 );
@@ -102,6 +104,10 @@ module gal_tree_chk
     end
   end
 
+  // a stop taken by the running decode flushes gal_node from the next cycle, as an abort does
+  a_stop_flushes :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_seen |=> tree_node_flush);
+
   a_stop_bound :
   assert property (@(posedge clk) disable iff (!rst_n) stop_age_q <= StopEndMax)
   else $error("gal_tree_chk: decode still open %0d cycles after a stop", stop_age_q);
@@ -162,6 +168,8 @@ bind gal_tree gal_tree_chk u_tree_chk (
     .tree_rrec_root_rd_en     (tree_rrec_root_rd_en),
     .tree_cons_sched_rd_en    (tree_cons_sched_rd_en),
     .tree_node_go             (tree_node_go),
+    .stop_seen                (u_exec.stop_seen),
+    .tree_node_flush          (tree_node_flush),
     .slot_valid_q             (slot_valid_q),
     .fg_stage_valid           ({u_fg.s1_valid_q, u_fg.s2_valid_q})
 );
