@@ -39,20 +39,45 @@ if { [llength $paths] } {
   puts [format "%-16s %10d" (outputs) [expr { round([get_property [lindex $paths 0] slack]) }]]
 }
 
-# list-step loop, stage by stage, with the registers of a stage picked by name
-proc stage_cells { unit pattern } {
-  set cells {}
-  if { [info exists ::leaves($unit)] } {
-    foreach leaf $::leaves($unit) {
-      if { [string match $unit/$pattern [get_full_name $leaf]] } {
-        lappend cells $leaf
+# list-step loop, stage by stage, with the registers of a stage picked by name. A unit timed
+# alone stands for its own instance, and the other units become its input and output ports.
+set design $::env(DESIGN_NAME)
+set alone [expr { $design eq "gal_top" ? "" : "u_[string range $design 4 end]" }]
+set all_leaves [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+
+proc stage_points { unit pattern side } {
+  if { $::alone eq "" } {
+    set points {}
+    if { [info exists ::leaves($unit)] } {
+      foreach leaf $::leaves($unit) {
+        if { [string match $unit/$pattern [get_full_name $leaf]] } {
+          lappend points $leaf
+        }
       }
     }
+    return $points
   }
-  return $cells
+  if { $unit ne $::alone } {
+    return [expr { $side eq "from" ? [all_inputs -no_clocks] : [all_outputs] }]
+  }
+  set points {}
+  foreach leaf $::all_leaves {
+    if { [string match $pattern [get_full_name $leaf]] } {
+      lappend points $leaf
+    }
+  }
+  return $points
+}
+
+proc stage_name { unit side } {
+  if { $::alone eq "" || $unit eq $::alone } {
+    return $unit
+  }
+  return [expr { $side eq "from" ? "(inputs)" : "(outputs)" }]
 }
 
 puts "\nlist-step loop stages (ps)"
+set stages_done {}
 foreach {from from_pattern to to_pattern} {
   u_tree * u_node *
   u_node * u_node *
@@ -65,13 +90,25 @@ foreach {from from_pattern to to_pattern} {
   u_crc * u_tree *
   u_tree * u_tree *
 } {
-  set from_cells [stage_cells $from $from_pattern]
-  set to_cells [stage_cells $to $to_pattern]
-  if { [llength $from_cells] && [llength $to_cells] } {
-    set paths [find_timing_paths -from $from_cells -to $to_cells -group_path_count 1]
+  if { $alone ne "" && $from ne $alone && $to ne $alone } {
+    continue
+  }
+  set from_name [stage_name $from from]
+  set to_name [stage_name $to to]
+  set to_label [expr { $to_name eq "(outputs)" ? "" : $to_pattern }]
+  set stage "$from_name $to_name $to_label"
+  if { [lsearch -exact $stages_done $stage] >= 0 } {
+    continue
+  }
+  lappend stages_done $stage
+  set from_points [stage_points $from $from_pattern from]
+  set to_points [stage_points $to $to_pattern to]
+  if { [llength $from_points] && [llength $to_points] } {
+    set paths [find_timing_paths -from $from_points -to $to_points -group_path_count 1 \
+      -sort_by_slack]
     if { [llength $paths] } {
       set slack [expr { round([get_property [lindex $paths 0] slack]) }]
-      puts [format "%-8s -> %-8s %-24s %8d" $from $to $to_pattern $slack]
+      puts [format "%-9s -> %-9s %-24s %8d" $from_name $to_name $to_label $slack]
     }
   }
 }
