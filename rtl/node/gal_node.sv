@@ -139,6 +139,7 @@ module gal_node
 
   logic prep_valid_q;
   logic prep_last_q;
+  logic rank_wait_q;
 
   logic [ListMax-1:0][NodeMax-1:0][MagW-1:0] prep_mag;
   logic [ListMax-1:0][NodeMax-1:0] prep_hard;
@@ -198,6 +199,7 @@ module gal_node
       ) u_rep (
           .clk       (clk),
           .load      (prep_valid_q && prep_last_q),
+          .load_rank (rank_wait_q),
           .node_class(cmd_q.node_class),
           .list_multi(list_multi),
           .lane_zero (prep_lane_zero[path]),
@@ -216,6 +218,7 @@ module gal_node
       gal_node_spc u_spc (
           .clk           (clk),
           .load          (prep_valid_q && prep_last_q),
+          .load_word     (rank_wait_q),
           .node_class    (cmd_q.node_class),
           .level         (cmd_q.level),
           .list_multi    (list_multi),
@@ -261,7 +264,7 @@ module gal_node
   logic prep_done;
   logic issue_first;
 
-  // the repetition and parity classes rank their codewords one cycle after stage a
+  // the repetition and parity classes rank their codewords in the two cycles after stage a
   assign prep_done   = ((prep_valid_q && prep_last_q) && !class_rep && !class_spc) || ready_q;
   assign issue_first = (state_q == NODE_PREP) && prep_done && tree_node_go && !tree_node_flush;
 
@@ -269,9 +272,11 @@ module gal_node
     if (!rst_n) begin
       prep_valid_q <= 1'b0;
       prep_last_q <= 1'b0;
+      rank_wait_q <= 1'b0;
       cmd_q <= '0;
     end else begin
       prep_valid_q <= beat_accept;
+      rank_wait_q  <= prep_valid_q && prep_last_q && (class_rep || class_spc) && !tree_node_flush;
       if (beat_accept) begin
         prep_last_q <= tree_node_llr_last;
       end
@@ -382,7 +387,7 @@ module gal_node
             step_q <= '0;
             spc_lane_q <= '0;
             spc_entry_q <= '0;
-          end else if (prep_done || (prep_valid_q && prep_last_q)) begin
+          end else if (prep_done || rank_wait_q) begin
             ready_q <= 1'b1;
           end
         end

@@ -58,6 +58,7 @@ module gal_node_prep
   logic [SumW-1:0] neg_sum;
   logic [FgWidth-1:0][MagW-1:0] mag_term;
   logic [SumW-1:0] mag_sum;
+  logic [FgWidth-1:0] flip_count;
   logic [NodeMax-1:0][NodeMax-1:0] beaten_by;
   logic [NodeMax-1:0][NodeLogMax-1:0] rank;
   logic [NodeMax-1:0][NodeLogMax-1:0] rank2;
@@ -73,15 +74,19 @@ module gal_node_prep
       mag[lane] = hard[lane] ? MagW'(-beat_llr[lane]) : beat_llr[lane][MagW-1:0];
     end
 
+    // The sums take the ones' complement of a negative LLR and add the count of such lanes,
+    // which keeps the negation's carry chain off the adder tree. The most negative code has a
+    // magnitude of zero in MagW bits, so it is left out of both.
     for (int lane = 0; lane < FgWidth; lane++) begin
-      neg_term[lane] = (lane_used[lane] && hard[lane]) ? mag[lane] : '0;
+      logic flip;
+      flip = lane_used[lane] && hard[lane] && (beat_llr[lane][MagW-1:0] != '0);
+      neg_term[lane] = flip ? ~beat_llr[lane][MagW-1:0] : '0;
+      mag_term[lane] = !lane_used[lane] ? '0 : (flip ? ~beat_llr[lane][MagW-1:0]
+          : (hard[lane] ? '0 : beat_llr[lane][MagW-1:0]));
+      flip_count[lane] = flip;
     end
-    neg_sum = sum_tree(neg_term);
-
-    for (int lane = 0; lane < FgWidth; lane++) begin
-      mag_term[lane] = lane_used[lane] ? mag[lane] : '0;
-    end
-    mag_sum   = sum_tree(mag_term);
+    neg_sum   = sum_tree(neg_term) + SumW'($countones(flip_count));
+    mag_sum   = sum_tree(mag_term) + SumW'($countones(flip_count));
 
     // magnitudes by lane k mod 8, for the repetition classes
     lane_zero = '0;

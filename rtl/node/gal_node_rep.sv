@@ -10,6 +10,7 @@ module gal_node_rep
 ) (
     input  logic                                            clk,
     input  logic                                            load,
+    input  logic                                            load_rank,
     input  gal_node_class_e                                 node_class,
     input  logic                                            list_multi,
     input  logic            [    LaneMax-1:0][LaneSumW-1:0] lane_zero,
@@ -62,40 +63,26 @@ module gal_node_rep
     return word;
   endfunction
 
-  // lane sums of each period
-  logic [3:0][LaneMax-1:0][MetricW-1:0] zero_sum;
-  logic [3:0][LaneMax-1:0][MetricW-1:0] one_sum;
-
-  always_comb begin
-    zero_sum = '0;
-    one_sum  = '0;
-    for (int r = 0; r < LaneMax; r++) begin
-      zero_sum[3][r] = MetricW'(lane_zero[r]);
-      one_sum[3][r]  = MetricW'(lane_one[r]);
-    end
-    for (int p = 2; p >= 0; p--) begin
-      for (int r = 0; r < (1 << p); r++) begin
-        zero_sum[p][r] = zero_sum[p+1][r] + zero_sum[p+1][r+(1<<p)];
-        one_sum[p][r]  = one_sum[p+1][r] + one_sum[p+1][r+(1<<p)];
-      end
-    end
-  end
-
   // metric of every codeword of the enabled classes
   logic [LabelMax-1:0][MetricW-1:0] metric;
   logic [LabelMax-1:0][LaneMax-1:0] word;
   logic [LabelMax-1:0] label_valid;
 
+  // every lane of the node takes its sum for the bit at its offset in the period, added as a
+  // balanced tree
   function automatic logic [MetricW-1:0] word_metric(
       input logic [LaneMax-1:0] bits, input int period_log2,
-      input logic [3:0][LaneMax-1:0][MetricW-1:0] zeros,
-      input logic [3:0][LaneMax-1:0][MetricW-1:0] ones);
-    logic [MetricW-1:0] sum;
-    sum = '0;
-    for (int r = 0; r < (1 << period_log2); r++) begin
-      sum = sum + (bits[r] ? ones[period_log2][r] : zeros[period_log2][r]);
+      input logic [LaneMax-1:0][LaneSumW-1:0] zeros, input logic [LaneMax-1:0][LaneSumW-1:0] ones);
+    logic [LaneMax-1:0][MetricW-1:0] level_sum;
+    for (int r = 0; r < LaneMax; r++) begin
+      level_sum[r] = MetricW'(bits[r%(1<<period_log2)] ? ones[r] : zeros[r]);
     end
-    return sum;
+    for (int width = LaneMax / 2; width >= 1; width = width / 2) begin
+      for (int r = 0; r < width; r++) begin
+        level_sum[r] = level_sum[2*r] + level_sum[2*r+1];
+      end
+    end
+    return level_sum[0];
   endfunction
 
   always_comb begin
@@ -107,7 +94,7 @@ module gal_node_rep
         if (ClassEnable[NODE_REP]) begin
           for (int label = 0; label < 2; label++) begin
             word[label] = short_word(NODE_REP, 4'(label));
-            metric[label] = word_metric(word[label], 0, zero_sum, one_sum);
+            metric[label] = word_metric(word[label], 0, lane_zero, lane_one);
             label_valid[label] = 1'b1;
           end
         end
@@ -116,7 +103,7 @@ module gal_node_rep
         if (ClassEnable[NODE_TYPE1]) begin
           for (int label = 0; label < 4; label++) begin
             word[label] = short_word(NODE_TYPE1, 4'(label));
-            metric[label] = word_metric(word[label], 1, zero_sum, one_sum);
+            metric[label] = word_metric(word[label], 1, lane_zero, lane_one);
             label_valid[label] = 1'b1;
           end
         end
@@ -125,7 +112,7 @@ module gal_node_rep
         if (ClassEnable[NODE_TYPE2]) begin
           for (int label = 0; label < 8; label++) begin
             word[label] = short_word(NODE_TYPE2, 4'(label));
-            metric[label] = word_metric(word[label], 2, zero_sum, one_sum);
+            metric[label] = word_metric(word[label], 2, lane_zero, lane_one);
             label_valid[label] = 1'b1;
           end
         end
@@ -134,7 +121,7 @@ module gal_node_rep
         if (ClassEnable[NODE_TYPE5]) begin
           for (int label = 0; label < 16; label++) begin
             word[label] = short_word(NODE_TYPE5, 4'(label));
-            metric[label] = word_metric(word[label], 3, zero_sum, one_sum);
+            metric[label] = word_metric(word[label], 3, lane_zero, lane_one);
             label_valid[label] = 1'b1;
           end
         end
@@ -142,6 +129,15 @@ module gal_node_rep
       default: begin
       end
     endcase
+  end
+
+  // metrics are registered here, and the ranking below takes the next cycle
+  logic [LabelMax-1:0][MetricW-1:0] metric_q;
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      metric_q <= metric;
+    end
   end
 
   // rank by metric, ties to the lower label, and keep the best four
@@ -157,9 +153,9 @@ module gal_node_rep
         if (b == c || !label_valid[b]) begin
           beaten_by[c][b] = 1'b0;
         end else if (b < c) begin
-          beaten_by[c][b] = metric[b] <= metric[c];
+          beaten_by[c][b] = metric_q[b] <= metric_q[c];
         end else begin
-          beaten_by[c][b] = metric[b] < metric[c];
+          beaten_by[c][b] = metric_q[b] < metric_q[c];
         end
       end
       rank[c] = $clog2(LabelMax)'($countones(beaten_by[c]));
@@ -171,7 +167,7 @@ module gal_node_rep
       for (int c = 0; c < LabelMax; c++) begin
         if (label_valid[c] && rank[c] == $clog2(LabelMax)'(j)) begin
           best_word[j]   = best_word[j] | word[c];
-          best_metric[j] = best_metric[j] | metric[c];
+          best_metric[j] = best_metric[j] | metric_q[c];
         end
       end
     end
@@ -183,7 +179,7 @@ module gal_node_rep
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (load_rank) begin
       rep_word   <= best_word;
       rep_metric <= best_metric;
       rep_count  <= best_count;

@@ -9,6 +9,7 @@ module gal_node_spc
 ) (
     input  logic                                                              clk,
     input  logic                                                              load,
+    input  logic                                                              load_word,
     input  gal_node_class_e                                                   node_class,
     input  logic            [      LogNW-1:0]                                 level,
     input  logic                                                              list_multi,
@@ -97,47 +98,13 @@ module gal_node_spc
     end
   end
 
-  // Wagner codewords for both common parities, and the best parity for TYPE4
-  always_comb begin
-    for (int q = 0; q < 2; q++) begin
-      cost[q]   = '0;
-      wagner[q] = prep_hard & used;
-      for (int r = 0; r < LaneMax; r++) begin
-        if ((r[1:0] & ~lane_mask) == 2'b00 && parity[r] != q[0]) begin
-          cost[q] = cost[q] + MetricW'(least_mag[r]);
-          wagner[q][least_pos[r]] = !wagner[q][least_pos[r]];
-        end
-      end
-    end
-    best_parity = (node_class == NODE_TYPE4) && (cost[1] < cost[0]);
-  end
-
-  // step 0: each Wagner codeword and its first pair flip (lane 0, entry 0)
-  always_comb begin
-    pair_flip = '0;
-    pair_flip[flip_pos[0][0]] = 1'b1;
-    pair_flip[least_pos[0]] = 1'b1;
-    for (int q = 0; q < 2; q++) begin
-      pair_metric = MetricW'(flip_mag[0][0]);
-      if (parity[0] == q[0]) begin
-        pair_increment[q] = pair_metric + MetricW'(least_mag[0]);
-      end else begin
-        pair_increment[q] = pair_metric - MetricW'(least_mag[0]);
-      end
-    end
-    word[0] = wagner[best_parity];
-    metric[0] = cost[best_parity];
-    word[1] = wagner[best_parity] ^ pair_flip;
-    metric[1] = cost[best_parity] + pair_increment[best_parity];
-    word[2] = wagner[!best_parity];
-    metric[2] = cost[!best_parity];
-    word[3] = wagner[!best_parity] ^ pair_flip;
-    metric[3] = cost[!best_parity] + pair_increment[!best_parity];
-    count = CountW'(1);
-    if (list_multi) begin
-      count = (node_class == NODE_TYPE4) ? CountW'(4) : CountW'(2);
-    end
-  end
+  // The lane tables are registered first, and the codewords and metrics are built from them in
+  // the next cycle. The class terms are registered too, so that the second cycle does not wait
+  // for the command's fanout.
+  logic [LaneMax-1:0] parity_q;
+  logic [LaneMax-1:0] lane_live_q;
+  logic [NodeMax-1:0] hard_q;
+  logic type4_q;
 
   always_ff @(posedge clk) begin
     if (load) begin
@@ -146,9 +113,67 @@ module gal_node_spc
       spc_least_hard <= least_hard;
       spc_flip_pos   <= flip_pos;
       spc_flip_mag   <= flip_mag;
-      spc_word       <= word;
-      spc_metric     <= metric;
-      spc_count      <= count;
+      parity_q       <= parity;
+      for (int r = 0; r < LaneMax; r++) begin
+        lane_live_q[r] <= (r[1:0] & ~lane_mask) == 2'b00;
+      end
+      hard_q  <= prep_hard & used;
+      type4_q <= node_class == NODE_TYPE4;
+    end
+  end
+
+  // Wagner codewords for both common parities, and the best parity for TYPE4
+  logic [1:0][LaneMax-1:0][MetricW-1:0] cost_term;
+  logic [1:0][MetricW-1:0] cost_pair;
+
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      wagner[q] = hard_q;
+      for (int r = 0; r < LaneMax; r++) begin
+        cost_term[q][r] = '0;
+        if (lane_live_q[r] && parity_q[r] != q[0]) begin
+          cost_term[q][r] = MetricW'(spc_least_mag[r]);
+          wagner[q][spc_least_pos[r]] = !wagner[q][spc_least_pos[r]];
+        end
+      end
+      cost[q] = (cost_term[q][0] + cost_term[q][1]) + (cost_term[q][2] + cost_term[q][3]);
+    end
+    best_parity = type4_q && (cost[1] < cost[0]);
+  end
+
+  // step 0: each Wagner codeword and its first pair flip (lane 0, entry 0)
+  always_comb begin
+    pair_flip = '0;
+    pair_flip[spc_flip_pos[0][0]] = 1'b1;
+    pair_flip[spc_least_pos[0]] = 1'b1;
+    pair_metric = MetricW'(spc_flip_mag[0][0]);
+    for (int q = 0; q < 2; q++) begin
+      if (parity_q[0] == q[0]) begin
+        pair_increment[q] = pair_metric + MetricW'(spc_least_mag[0]);
+      end else begin
+        pair_increment[q] = pair_metric - MetricW'(spc_least_mag[0]);
+      end
+      cost_pair[q] = cost[q] + pair_increment[q];
+    end
+    word[0] = wagner[best_parity];
+    metric[0] = cost[best_parity];
+    word[1] = wagner[best_parity] ^ pair_flip;
+    metric[1] = cost_pair[best_parity];
+    word[2] = wagner[!best_parity];
+    metric[2] = cost[!best_parity];
+    word[3] = wagner[!best_parity] ^ pair_flip;
+    metric[3] = cost_pair[!best_parity];
+    count = CountW'(1);
+    if (list_multi) begin
+      count = type4_q ? CountW'(4) : CountW'(2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_word) begin
+      spc_word   <= word;
+      spc_metric <= metric;
+      spc_count  <= count;
     end
   end
 
