@@ -105,7 +105,7 @@ that covers the finding, or says plainly that none exists yet.
        close at 600 MHz with an 8-of-32 selection.
      - high
      - The loop is budgeted at 6 cycles per list step.
-     - ``make test-engine`` measures 4 to 5 cycles per list step and 384
+     - ``make test-engine`` measures 4 to 5 cycles per list step and 394
        cycles for the benchmark decode on the full class set, and prints the
        cycles per list step of every class. ``make synth SYNTH_TOP=gal_sort``
        times gal_sort alone at +379 ps of setup slack at the slow corner, with
@@ -131,8 +131,12 @@ that covers the finding, or says plainly that none exists yet.
        by the system at 7.9 GB of memory, before technology mapping, and a
        later run was stopped after an hour in Yosys's generic optimization.
        gal_host,
-       gal_srch, gal_sort, gal_rrec and gal_crc are timed alone with ``make
-       synth SYNTH_TOP=<module>``. ``make pnr UNIT=gal_sort`` reached global
+       gal_srch, gal_sort, gal_rrec, gal_crc, gal_cons, gal_dma and gal_enc
+       have positive setup slack alone with ``make synth
+       SYNTH_TOP=<module>``, gal_crc before the abandonment rule. gal_node
+       failed alone at -760 ps and has not been timed since its parity and
+       REP classes took a second ranking cycle, and gal_tree has no timing
+       run. ``make pnr UNIT=gal_sort`` reached global
        routing at +223 ps of setup slack and was stopped in detailed
        routing.
    * - SR1

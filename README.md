@@ -121,8 +121,8 @@ those from TS 38.212 in `dv/py/model_nr.py`, `dv/py/nr_polar.py` and
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 384 cycles (45 list steps) | `test-engine` |
-| the same decode at the top level | at most 1,300 cycles from LLRs resident | 471 cycles from the last LLR beat to the result write, 522 in the completion record (from dispatch) | `test-top` (decode_latency) |
+| decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 394 cycles (45 list steps) | `test-engine` |
+| the same decode at the top level | at most 1,300 cycles from LLRs resident | 471 cycles from the last LLR beat to the result write, 522 in the completion record (from dispatch), measured before the REP and parity classes took a second ranking cycle | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 cycles, 4.5 to 4.9 on average for SPC, TYPE3 and TYPE4 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,112 hits), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 27 cells at every L | `test-top` (decode_class_cover), `test-engine` (cover) |
@@ -136,10 +136,23 @@ those from TS 38.212 in `dv/py/model_nr.py`, `dv/py/nr_polar.py` and
 | encoder output at E = 8,192 | 32 coded bits per cycle (plan) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
 | reads in flight on one large gather, memory latency 0, 40 and 100 | 8 | 8 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
 | CCE gather of an AL16 candidate (112 read beats) | front end within 600 cycles | 112 cycles at latency 40, 166 at latency 100 | `test-dma` |
-| clock, units alone, inputs 500 ps after the clock | 600 MHz, ASAP7 slow corner | setup slack gal_host +465 ps, gal_srch +318 ps, gal_sort +379 ps, gal_rrec +651 ps, gal_crc +313 ps (gal_crc before the abandonment rule) | `synth SYNTH_TOP=<module>` |
+| clock, units alone, inputs 500 ps after the clock | 600 MHz, ASAP7 slow corner | setup slack gal_host +465 ps, gal_srch +318 ps, gal_sort +379 ps, gal_rrec +651 ps, gal_crc +313 ps (gal_crc before the abandonment rule), gal_cons +816 ps, gal_dma +127 ps, gal_enc +514 ps. gal_node failed at -760 ps before its REP and parity stages were split, and has not been timed since | `synth SYNTH_TOP=<module>` |
 | clock, whole design | 600 MHz, ASAP7 slow corner | not measured, see the known issues | `synth` |
 | clock, gal_sort layout | 600 MHz at WC, no hold violation at BC | after global routing setup slack +223 ps (fmax 692 MHz) and no hold violation; stopped in detailed routing | `pnr UNIT=gal_sort CORE_UTILIZATION=30 PLACE_DENSITY=0.50` |
 | cells of gal_enc | none | 81,314 (generic Yosys synthesis) | `cells-enc` |
+
+The units below were synthesized alone for ASAP7 with `make synth
+SYNTH_TOP=<module>`. Cells and area are the flow's synthesis statistics, and
+the two largest parts are named with their own cell counts.
+
+| unit | cells | area (um2) | largest parts |
+|---|---|---|---|
+| gal_node | 533,457 | 63,000 | gal_node_prep, 25,257 per path (202,056), and gal_node_rep, 16,350 per path (130,800) |
+| gal_enc | 111,912 | 13,700 | gal_enc_out 44,853 and gal_enc_asm 27,678, of which 11,092 are its mask store in flip-flops |
+| gal_cons | 65,090 | 10,900 | gal_cons_pi 26,775 and gal_cons_rank 24,017 |
+| gal_dma | 27,658 | 4,240 | gal_dma_rd 18,065 and gal_dma_wr 3,314 |
+
+The gal_node figures are from before its REP and parity stages were split.
 
 ## Known issues
 
@@ -167,8 +180,19 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   `syn/config.mk`), one was killed for lack of memory at 7.9 GB before
   technology mapping, and a third was stopped after an hour, still in
   Yosys's generic optimization, to leave the machine to the CI run. The
-  list-step loop and the units not timed alone (gal_tree, gal_node,
-  gal_cons, gal_dma and gal_enc) therefore have no timing figure.
+  list-step loop and gal_tree therefore have no timing figure.
+- gal_node alone failed setup at -760 ps (`make synth SYNTH_TOP=gal_node`).
+  The worst paths ran from the node command through the parity-class costs
+  to the SPC candidate metrics (-760 ps), through the REP codeword metrics
+  and their ranking (-516 ps), and from the LLR inputs through the
+  negation and the 64-lane sums (-207 ps). The parity and REP classes now
+  rank their codewords over two cycles, which adds one cycle to the start of
+  each such node, and the sums add the ones' complement of negative LLRs
+  with a count of them. The unit has not been synthesized since these
+  changes, so its slack after them is unknown.
+- gal_node is 533,457 cells, most of them repeated per path: every path has
+  its own 32-by-32 magnitude comparison and rank counts (25,257 cells) and
+  its own sixteen-codeword ranking for the REP classes (16,350 cells).
 - gal_crc (91,479 cells before the abandonment rule added its multipliers),
   gal_rrec (117,994) and gal_enc (81,314) are past the 40,000-cell single
   layout run, and none has a reduced-size layout config. gal_crc copies the
