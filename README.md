@@ -122,7 +122,7 @@ those from TS 38.212 in `dv/py/model_nr.py`, `dv/py/nr_polar.py` and
 | target | requirement | measured | make target |
 |---|---|---|---|
 | decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 394 cycles (45 list steps) | `test-engine` |
-| the same decode at the top level | at most 1,300 cycles from LLRs resident | 471 cycles from the last LLR beat to the result write, 522 in the completion record (from dispatch), measured before the REP and parity classes took a second ranking cycle | `test-top` (decode_latency) |
+| the same decode at the top level | at most 1,300 cycles from LLRs resident | 481 cycles from the last LLR beat to the result write, 532 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 cycles, 4.5 to 4.9 on average for SPC, TYPE3 and TYPE4 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,112 hits), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 27 cells at every L | `test-top` (decode_class_cover), `test-engine` (cover) |
