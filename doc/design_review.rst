@@ -36,7 +36,7 @@ that covers the finding, or says plainly that none exists yet.
        aggregation levels 4, 8 and 16 against the 45% target.
        ``make test-top`` (noise_time) measures the
        same share on the RTL at E = 432, 864 and 1,728 with the default
-       threshold, 58.2% at worst, and fails (a listed known issue).
+       threshold, 55.2% at worst, and fails (a listed known issue).
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform
@@ -121,7 +121,7 @@ that covers the finding, or says plainly that none exists yet.
      - ``make test-cons`` fails any build over 600 cycles (168 for the
        benchmark code) and ``make test-rrec`` measures 112 cycles for an
        AL16 fill. ``make test-top`` (search_bench) measures the 40-hypothesis
-       search at 13,471 cycles against 36,000.
+       search at 13,861 cycles against 36,000.
    * - DR11
      - The whole design is far past what the layout flow routes in one run.
      - medium

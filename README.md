@@ -126,9 +126,9 @@ those from TS 38.212 in `dv/py/model_nr.py`, `dv/py/nr_polar.py` and
 | list-step loop | 6 cycles budgeted | 4 cycles, 4.5 to 4.9 on average for SPC, TYPE3 and TYPE4 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,112 hits), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 27 cells at every L | `test-top` (decode_class_cover), `test-engine` (cover) |
-| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16), threshold 0 | at most 36,000 cycles | 13,471 cycles with memory latency 1 and no backpressure, 13,421 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data | `test-top` (search_bench) |
+| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16), threshold 0 | at most 36,000 cycles | 13,861 cycles with memory latency 1 and no backpressure, 14,049 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data | `test-top` (search_bench) |
 | noise-only mean decode time, model, default threshold, levels 4, 8 and 16 | at most 45% of a full decode | 40.1%, 35.7% and 35.6% | `model-noise MODEL_NOISE_FRAMES=20000` |
-| noise-only mean decode time, RTL, default threshold, E = 432, 864, 1,728 | at most 45% of a full decode | 58.2%, 56.5% and 48.6%, from LLRs resident to the completion write | `test-top` (noise_time) |
+| noise-only mean decode time, RTL, default threshold, E = 432, 864, 1,728 | at most 45% of a full decode | 55.2%, 50.0% and 44.9%, from LLRs resident to the completion write | `test-top` (noise_time) |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.158 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
 | encode N=1,024 single block, last payload beat to last coded bit | at most 600 cycles | 283 cycles with gal_cons idle | `test-enc` |
@@ -159,8 +159,8 @@ The gal_node figures are from before its REP and parity stages were split.
 Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
 
 - `top.noise_time` fails. With the default threshold the RTL's noise-only
-  decodes take 58.2%, 56.5% and 48.6% of a full decode at E = 432, 864 and
-  1,728, against 45%. The model meets the target (40.1%, 35.7%, 35.6%), but
+  decodes take 55.2% and 50.0% of a full decode at E = 432 and 864, against
+  45% (44.9% at E = 1,728). The model meets the target (40.1%, 35.7%, 35.6%), but
   its cycle estimate counts list steps, while the RTL also spends fixed
   cycles per node and about 100 cycles on the verdict and the completion
   write, which weigh more in a short decode.
