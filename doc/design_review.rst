@@ -89,8 +89,10 @@ that covers the finding, or says plainly that none exists yet.
      - ``make test-top`` (decode_abort at five phases, each followed by
        decodes that must complete, and decode_bus_error) and ``make
        test-srch`` with the pairs-free assertion of gal_srch_chk, and
-       ``make test-top`` (search_abort at five phases of a SEARCH job, each
-       followed by a clean search with no stale hit).
+       ``make test-top`` (search_abort at five phases of a SEARCH job, and
+       search_abort_phases with jobs decoding, staged, held, unread and
+       waiting on a hit write, each followed by clean searches with no stale
+       hit).
    * - DR8
      - Candidates AL8 and AL16 at CCE 0 with the DCI sent at AL16. Both are
        N=512 repetition codes and both pass, so one DCI is reported twice.

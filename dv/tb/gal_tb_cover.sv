@@ -18,9 +18,8 @@ module gal_tb_cover
   localparam int PhaseFront = 3;
   localparam int PhaseDecode = 4;
   localparam int PhaseWrite = 5;
-  localparam int PhaseRead = 6;
-  localparam int PhaseConstruct = 7;
-  localparam int PhaseCount = 8;
+  localparam int PhaseConstruct = 6;
+  localparam int PhaseCount = 7;
 
   typedef struct {
     gal_job_t job;
@@ -119,7 +118,6 @@ module gal_tb_cover
       bins search_write = {PhaseCount * OP_SEARCH + PhaseWrite};
       bins encode_queued = {PhaseCount * OP_ENCODE + PhaseQueued};
       bins encode_held = {PhaseCount * OP_ENCODE + PhaseHeld};
-      bins encode_read = {PhaseCount * OP_ENCODE + PhaseRead};
       bins encode_construct = {PhaseCount * OP_ENCODE + PhaseConstruct};
       bins encode_write = {PhaseCount * OP_ENCODE + PhaseWrite};
     }
@@ -282,10 +280,8 @@ module gal_tb_cover
     return dec_jobs[index].engine_done ? PhaseWrite : PhaseFront;
   endfunction
 
+  // the encoder asks for its masks as it starts the payload read, so the read counts as construction
   function automatic int encoder_phase(int index);
-    if (!enc_jobs[index].cons_asked) begin
-      return PhaseRead;
-    end
     return enc_jobs[index].cons_done ? PhaseWrite : PhaseConstruct;
   endfunction
 

@@ -922,3 +922,147 @@
     end
     expect_idle(5000);
   endtask
+
+  // one job per combination of repeated candidates, sizes, dci or noise and threshold, each
+  // with a candidate at every level
+  localparam int CoverStarts[5] = '{30, 28, 24, 16, 0};
+
+  task automatic test_search_cover();
+    int jobs = 0;
+    search_start(1'b1);
+    srch_load("search_dci.txt");
+    for (int threshold_on = 0; threshold_on < 2; threshold_on++) begin
+      for (int two_sizes = 0; two_sizes < 2; two_sizes++) begin
+        for (int duplicate = 0; duplicate < 2; duplicate++) begin
+          for (int planted = 0; planted < 2; planted++) begin
+            region_t region = region_noise(32);
+            cand_t cands[$];
+            cand_t repeats[$];
+            srch_param_t param;
+            job_t job;
+            string who = $sformatf("sizes %0d, %s, %s, threshold 0x%04h", two_sizes + 1,
+                                   duplicate ? "repeated candidates" : "unique candidates",
+                                   planted ? "dci" : "noise",
+                                   threshold_on ? AbandonDefault : 0);
+
+            for (int l = 0; l < 5; l++) begin
+              cand_t cand = cand_t'{CoverStarts[l], SearchLevels[l]};
+              cands.push_back(cand);
+              if (duplicate) repeats.push_back(cand);
+              if (planted) begin
+                void'(srch_plant(region, cand, (two_sizes && l % 2 == 1) ? 57 : 40, 4.0));
+              end
+            end
+            repeats.shuffle();
+            foreach (repeats[c]) cands.push_back(repeats[c]);
+
+            // 40 and 57 both fit E = 108 at level 1, so no size is skipped
+            param = srch_param(40, two_sizes ? 57 : 0, 2, RntiMax, srch_dci[0].rnti);
+            param.threshold = threshold_on ? AbandonDefault : 0;
+            submit_search(jobs % RingCount, region, cands, param, job);
+            jobs++;
+
+            // the reference must give the cell its hit or its miss at every level
+            expect_equal({who, ": status in the reference"}, srch_status[job.case_index],
+                         STATUS_OK);
+            for (int l = 0; l < 5; l++) begin
+              int found = 0;
+              foreach (srch_hits[job.case_index][h]) begin
+                found += srch_hits[job.case_index][h].agg_level == 8'(SearchLevels[l]);
+              end
+              expect_equal($sformatf("%s: reference hits at level %0d", who, SearchLevels[l]),
+                           found, planted);
+            end
+          end
+        end
+      end
+      host_drain(2_000_000);
+    end
+    note($sformatf("%0d searches, %0d model decodes", jobs, srch_decodes));
+    expect_idle(5000);
+  endtask
+
+  // abort with jobs of the ring decoding, staged, held and unread, then with a hit write waiting
+  task automatic test_search_abort_phases();
+    logic [31:0] value;
+    search_start(1'b1);
+    srch_load("search_dci.txt");
+    for (int round = 0; round < 2; round++) begin
+      job_t jobs[$];
+      int first_done = cpl_seen.size();
+      longint unsigned abort_cycle;
+      longint unsigned wait_start;
+      string who = (round == 0) ? "decoding, staged, held and unread jobs" : "hit write waiting";
+
+      if (round == 0) begin
+        // four long lists: two at the decoder, one held and one left unread
+        for (int j = 0; j < 4; j++) begin
+          job_t job;
+          region_t region;
+          cand_t cands[$];
+          abort_search(job, region, cands);
+          job_table[job_key(job.ring, job.slot)].status = STATUS_ABORTED;
+          job_table[job_key(job.ring, job.slot)].hits = ExpectAny;
+          jobs.push_back(job);
+        end
+        job_table[job_key(jobs[3].ring, jobs[3].slot)].tag = 0;
+        wait_start = cycle;
+        do begin
+          reg_read(ring_reg(2, OffsetRingHead), value);
+        end while (value < 3 && cycle - wait_start < 20000);
+        wait_cycles(50);
+        reg_read(ring_reg(2, OffsetRingHead), value);
+        expect_equal("RING_HEAD(2) with two jobs at the decoder and one held", value, 32'd3);
+      end else begin
+        // one candidate, so its hit write is the last thing the job does
+        job_t job;
+        region_t region = region_noise(16);
+        cand_t cands[$];
+        logic [RntiMax-1:0][RntiW-1:0] rnti = '0;
+        int dci;
+        bus_cfg.write_latency_min = 300;
+        bus_cfg.write_latency_max = 400;
+        cands.push_back(cand_t'{0, 16});
+        dci = srch_plant(region, cands[0], 40, 4.0);
+        rnti[0] = srch_dci_rnti(dci);
+        submit_search(2, region, cands, srch_param(40, 0, 3, 1, rnti), job);
+        job_table[job_key(job.ring, job.slot)].status = STATUS_ABORTED;
+        job_table[job_key(job.ring, job.slot)].hits = ExpectAny;
+        jobs.push_back(job);
+        wait_for("hit write issued", 2, job.data_lo, job.data_lo + addr_t'(HitBytes - 1), 60000);
+      end
+      reg_write(ring_reg(2, OffsetRingCtrl), 32'h3);
+      abort_cycle = cycle;
+      host_drain(400_000);
+      expect_equal($sformatf("completions after the abort with %s", who), cpl_seen.size(),
+                   first_done + jobs.size());
+      for (int i = first_done; i < cpl_seen.size(); i++) begin
+        note($sformatf("  ring %0d slot %0d status %0d hits %0d cycles %0d", cpl_seen[i].ring,
+                       cpl_seen[i].slot, cpl_seen[i].status, cpl_seen[i].hit_count,
+                       cpl_seen[i].cycles));
+      end
+      foreach (jobs[j]) begin
+        expect_equal($sformatf("hit writes of job %0d issued after the abort with %s", j, who),
+                     hit_writes_after(jobs[j].data_lo,
+                                      srch_cand_count[jobs[j].case_index] * HitBytes,
+                                      abort_cycle + 16), 0);
+      end
+      reg_read(ring_reg(2, OffsetRingCtrl), value);
+      expect_equal("RING_CTRL(2) after the abort", value, 32'h1);
+      bus_random();
+
+      // clean searches on the aborted ring and another
+      for (int j = 0; j < 2; j++) begin
+        job_t next;
+        random_search(j == 0 ? 2 : 0, 12, 1'b0, next);
+      end
+      host_drain(1_000_000);
+      foreach (jobs[j]) begin
+        expect_equal($sformatf("writes to the hit buffer of aborted job %0d after its completion", j),
+                     hit_writes_after(jobs[j].data_lo,
+                                      srch_cand_count[jobs[j].case_index] * HitBytes,
+                                      cpl_seen_cycle[first_done + j]), 0);
+      end
+    end
+    expect_idle(5000);
+  endtask

@@ -864,6 +864,8 @@
       "search_two_sizes": test_search_two_sizes();
       "search_nested": test_search_nested();
       "search_abort": test_search_abort();
+      "search_abort_phases": test_search_abort_phases();
+      "search_cover": test_search_cover();
       "search_reset": test_search_reset();
       "mixed_rings": test_mixed_rings();
       "reg_access": test_reg_access();

@@ -179,7 +179,7 @@ fails `make coverage`.
 |---|---|---|
 | `node_cg` | every node start of the list engine | node class x size 8, 16, 32 x L = 1, 2, 4, 8 (108) |
 | `search_cg` | every aggregation level in the candidate list of a SEARCH job that completed with STATUS_OK | level x a duplicate entry at that level x one or two payload sizes x a hit at that level x abandonment threshold zero or not (80) |
-| `abort_cg` | every job that completed with STATUS_ABORTED | phase of the job when its ring's abort started (17) |
+| `abort_cg` | every job that completed with STATUS_ABORTED | phase of the job when its ring's abort started (16) |
 | `encode_cg` | every construction request of an ENCODE job | rate-matching mode x code (11) |
 | `host_cpl_cg` | every completion record that the host model collects | ring (4), status (5) |
 | `host_priority_cg` | every dispatch | ring r dispatched ahead of an older job of a ring s > r for the same engine (6) |
@@ -189,8 +189,10 @@ The abort phases of DECODE and SEARCH are queued (completed with tag 0, so
 the descriptor was never read), held (read but never dispatched), staged (the
 second job at the decoder), front end (no decode of the job has started),
 decoding and result write (after a verdict). The ENCODE phases are queued,
-held, payload read (before the construction request), construction (up to the
-last mask beat) and output. The ENCODE code is CRC6 with three parity-check
+held, construction (up to the last mask beat) and output. The encoder
+requests its masks as it starts the payload read, so an abort during that
+read cannot be told apart from one during construction and counts as
+construction. The ENCODE code is CRC6 with three parity-check
 bits, the same with the minimum-weight parity-check bit, CRC11 with one
 segment or CRC11 with two segments. CRC6 always has the parity-check bits and
 is never segmented, so these are not crossed. Shortening with the
