@@ -272,8 +272,18 @@
         1: wait_for("second job gathered", 1, second.src_lo + addr_t'((item.e - 1) & ~15),
                     second.src_lo + addr_t'(item.e - 1), 20000);
         2: begin
+          longint unsigned wait_start;
           wait_for("gather finished", 1, first.src_lo + addr_t'((item.e - 1) & ~15),
                    first.src_lo + addr_t'(item.e - 1), 20000);
+
+          // rate recovery and construction still follow the gather, so wait for the list
+          // engine to take the decode
+          wait_start = cycle;
+          do begin
+            @(negedge clk);
+          end while (!(u_dut.srch_tree_start_valid && u_dut.tree_srch_start_ready) &&
+                     cycle - wait_start < 20000);
+          expect_true("decode started within 20000 cycles", cycle - wait_start < 20000);
           wait_cycles(30);
         end
         3: wait_for("result write issued", 2, first.data_lo, first.data_lo + 31, 40000);
