@@ -321,17 +321,6 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   gal_tree's drain-state busy term, which only matters for an f/g operation
   left by an abort. M10 left the table because the encoder's banked read
   removed its line, and M32 replaced it.
-- `make coverage` fails on cover points that no test reaches. No SEARCH
-  test runs with a non-zero abandonment threshold, so 40 of the 80 SEARCH
-  bins (all with abandonment on) are never hit, and 6 more with it off are
-  missed as well: AL1 with a duplicate and a hit (one and two sizes), AL2
-  with a duplicate and a hit at two sizes, AL2 with a hit at one size and no
-  duplicate, AL4 with a duplicate, two sizes and no hit, and AL8 with a
-  duplicate and a hit at one size. No SEARCH job is aborted while held,
-  queued, staged behind another job or writing its hits. The ENCODE
-  payload-read phase is never hit because the encoder requests its masks
-  with the payload read, so an abort during the read already counts as
-  construction, and that phase should be merged into construction.
 - Lines and branch arms that no test reaches: gal_enc_out's abort during the
   pad state and a failed job's kept status (lines 416 to 417 and 471 to
   472), gal_tree_exec's stop after every path was flagged during the
