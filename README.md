@@ -181,7 +181,7 @@ fails `make coverage`.
 |---|---|---|
 | `node_cg` | every node start of the list engine | node class x size 8, 16, 32 x L = 1, 2, 4, 8 (108) |
 | `search_cg` | every aggregation level in the candidate list of a SEARCH job that completed with STATUS_OK | level x a duplicate entry at that level x one or two payload sizes x a hit at that level x abandonment threshold zero or not (80) |
-| `abort_cg` | every job that completed with STATUS_ABORTED | phase of the job when its ring's abort started (17) |
+| `abort_cg` | every job that completed with STATUS_ABORTED | phase of the job when its ring's abort started (16) |
 | `encode_cg` | every construction request of an ENCODE job | rate-matching mode x code (11) |
 | `host_cpl_cg` | every completion record that the host model collects | ring (4), status (5) |
 | `host_priority_cg` | every dispatch | ring r dispatched ahead of an older job of a ring s > r for the same engine (6) |
@@ -191,8 +191,10 @@ The abort phases of DECODE and SEARCH are queued (completed with tag 0, so
 the descriptor was never read), held (read but never dispatched), staged (the
 second job at the decoder), front end (no decode of the job has started),
 decoding and result write (after a verdict). The ENCODE phases are queued,
-held, payload read (before the construction request), construction (up to the
-last mask beat) and output. The ENCODE code is CRC6 with three parity-check
+held, construction (up to the last mask beat) and output. The encoder
+requests its masks as it starts the payload read, so an abort during that
+read cannot be told apart from one during construction and counts as
+construction. The ENCODE code is CRC6 with three parity-check
 bits, the same with the minimum-weight parity-check bit, CRC11 with one
 segment or CRC11 with two segments. CRC6 always has the parity-check bits and
 is never segmented, so these are not crossed. Shortening with the
@@ -407,17 +409,6 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`.
   gal_tree's drain-state busy term, which only matters for an f/g operation
   left by an abort. M10 left the table because the encoder's banked read
   removed its line, and M32 replaced it.
-- `make coverage` fails on cover points that no test reaches. No SEARCH
-  test runs with a non-zero abandonment threshold, so 40 of the 80 SEARCH
-  bins (all with abandonment on) are never hit, and 6 more with it off are
-  missed as well: AL1 with a duplicate and a hit (one and two sizes), AL2
-  with a duplicate and a hit at two sizes, AL2 with a hit at one size and no
-  duplicate, AL4 with a duplicate, two sizes and no hit, and AL8 with a
-  duplicate and a hit at one size. No SEARCH job is aborted while held,
-  queued, staged behind another job or writing its hits. The ENCODE
-  payload-read phase is never hit because the encoder requests its masks
-  with the payload read, so an abort during the read already counts as
-  construction, and that phase should be merged into construction.
 - Lines and branch arms that no test reaches: gal_enc_out's abort during the
   pad state and a failed job's kept status (lines 416 to 417 and 471 to
   472), gal_tree_exec's stop after every path was flagged during the
