@@ -830,6 +830,11 @@ Error handling
 SLVERR and DECERR are treated alike. A job whose completion write fails
 still gets exactly one completion, the one that is written again.
 
+When a read of a SEARCH job gets an error response, hits of earlier
+candidates whose decodes have not reached their verdict may or may not be
+written, depending on timing. No hit of the failing candidate or of a later
+one is written, and hit_count always equals the number of records written.
+
 AXI4 manager
 ------------
 
