@@ -1270,6 +1270,22 @@ module gal_engine_tb
     $finish;
   end
 
+  // a decode with no verdict for this long has hung
+  int unsigned verdict_wait_q;
+
+  always @(posedge clk) begin
+    if (!rst_n || result_q.size() == 0 || crc_srch_verdict_valid) begin
+      verdict_wait_q <= 0;
+    end else begin
+      verdict_wait_q <= verdict_wait_q + 1;
+    end
+    if (verdict_wait_q == WatchdogCycles) begin
+      $display("ERROR: no verdict for %0d cycles", WatchdogCycles);
+      $display("TEST engine_%s FAIL (watchdog)", test_name);
+      $finish;
+    end
+  end
+
   initial begin
     #(2 * 4000000);
     $display("ERROR: simulation watchdog");
