@@ -1075,13 +1075,13 @@ Measured figures
      - Measured
      - Budget or target
    * - Benchmark decode (N = 512, K = 64, E = 432, L = 8), start to verdict
-     - 375 cycles, 45 list steps
+     - 390 cycles, 45 list steps
      - at most 1,300 cycles
    * - List-step loop
      - 4 to 5 cycles
      - 6 cycles
    * - Last survivors of a node to the first candidates of the next
-     - 7.9 cycles mean, 15 at most
+     - 8.4 to 8.9 cycles mean per test, 17 at most
      - none
    * - Queue occupancy, benchmark test
      - 1 entry at most
@@ -1101,7 +1101,7 @@ Measured figures
    * - Noise-only decode at the default threshold, start to verdict, as a
        share of the full decode of the same code (``noise`` test, seed 1,
        40 frames per level), E = 432, 864 and 1,728
-     - 47.5%, 41.0% and 46.0%
+     - 48.2%, 43.8% and 43.5%
      - at most 45%
 
 The queue figures cover every test of ``make test-engine``, including the
@@ -1118,7 +1118,7 @@ its verdict up to 24 cycles after the stopping node's last survivors (11 to
 the stop pulse by the table above, and at most 13 more in this test), and
 the RTL takes about 8 cycles between nodes where the cycle count of
 `Decode cycle count`_ budgets the descent alone. The 40 frames per level are
-also a small sample, and seed 2 gives 47.6%, 45.7% and 42.5%.
+also a small sample, and seed 2 gives 53.1%, 43.7% and 42.3%.
 
 Cycles per list step, from a node's first candidates to its last survivors,
 over the ``cover`` test (seed 1):

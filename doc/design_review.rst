@@ -27,16 +27,18 @@ that covers the finding, or says plainly that none exists yet.
        is flagged. A metric abandonment rule with a per-job threshold ends
        noise decodes early.
      - Sticky flags and the early end: ``make test-crc`` (crc_flips,
-       crc_rnti) and ``make test-engine``, where ``gal_tree_chk`` asserts that
-       no node's list step starts before gal_crc has reported the previous
-       node's bits. The abandonment rule:
-       ``make test-crc`` (crc_abandon, crc_abandon_random) and ``make
-       test-engine`` (engine_abandon, RTL and model ending on the same list
-       step). ``make model-noise`` measures the noise-only decode time at
-       aggregation levels 4, 8 and 16 against the 45% target.
-       ``make test-top`` (noise_time) measures the
-       same share on the RTL at E = 432, 864 and 1,728 with the default
-       threshold, 55.2% at worst, and fails (a listed known issue).
+       crc_rnti) and ``make test-engine``, where ``gal_crc_chk`` asserts that
+       no hit or payload leaves a stopped decode and that a decode with
+       threshold 0 never ends on the rule, and ``gal_tree_chk`` that a stop
+       flushes gal_node at once and ends the decode within 9 cycles. The
+       abandonment rule: ``make test-crc`` (crc_abandon,
+       crc_abandon_random) and ``make test-engine`` (engine_abandon, the RTL's
+       verdict equal to the model's). ``make model-noise`` measures the
+       noise-only decode time at aggregation levels 4, 8 and 16 against the
+       45% target. ``make test-top-noise`` and ``make test-top``
+       (noise_time) measure the same share on the RTL from LLRs resident to
+       the verdict at E = 432, 864 and 1,728 with the default threshold, and
+       fail (a listed known issue).
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform
@@ -107,13 +109,14 @@ that covers the finding, or says plainly that none exists yet.
        close at 600 MHz with an 8-of-32 selection.
      - high
      - The loop is budgeted at 6 cycles per list step.
-     - ``make test-engine`` measures 4 to 5 cycles per list step and 394
+     - ``make test-engine`` measures 4 to 5 cycles per list step and 390
        cycles for the benchmark decode on the full class set, and prints the
        cycles per list step of every class. ``make synth SYNTH_TOP=gal_sort``
        times gal_sort alone at +379 ps of setup slack at the slow corner, with
        its inputs arriving 500 ps after the clock. The loop through gal_node
-       and gal_tree is not timed yet, because the whole-design synthesis has
-       not completed.
+       and gal_tree has no passing timing figure: gal_tree fails alone at
+       -55 ps, and gal_node has not been synthesized since its failing paths
+       took a second cycle.
    * - DR10
      - A full decode is much shorter than planned, so the front end never hides
        behind it, and the search budget was miscounted.
@@ -122,25 +125,23 @@ that covers the finding, or says plainly that none exists yet.
        benchmark's memory latency.
      - ``make test-cons`` fails any build over 600 cycles (168 for the
        benchmark code) and ``make test-rrec`` measures 112 cycles for an
-       AL16 fill. ``make test-top`` (search_bench) measures the 40-hypothesis
-       search at 13,861 cycles against 36,000.
+       AL16 fill. ``make test-top`` (search_bench, search_bench_default)
+       measures the 40-hypothesis search at 14,010 cycles at threshold 0 and
+       7,976 at the default threshold, against 36,000.
    * - DR11
      - The whole design is far past what the layout flow routes in one run.
      - medium
      - make synth times the full design, make pnr runs unit by unit, with
        reduced sizes past 40,000 cells and gal_sort at full size.
-     - Not run to completion yet. The whole-design ``make synth`` was stopped
+     - Not run to completion. The whole-design ``make synth`` was stopped
        by the system at 7.9 GB of memory, before technology mapping, and a
        later run was stopped after an hour in Yosys's generic optimization.
-       gal_host,
-       gal_srch, gal_sort, gal_rrec, gal_crc, gal_cons, gal_dma and gal_enc
-       have positive setup slack alone with ``make synth
-       SYNTH_TOP=<module>``, gal_crc before the abandonment rule. gal_node
-       failed alone at -760 ps and has not been timed since its parity and
-       REP classes took a second ranking cycle, and gal_tree has no timing
-       run. ``make pnr UNIT=gal_sort`` reached global
-       routing at +223 ps of setup slack and was stopped in detailed
-       routing.
+       Every unit is synthesized alone with ``make synth
+       SYNTH_TOP=<module>``, and all but gal_tree and gal_node have
+       positive setup slack there, gal_crc as it was before the abandonment
+       rule. No unit has a routed layout: ``make pnr
+       UNIT=gal_sort`` runs out of memory in detailed routing, and ``make pnr
+       UNIT=gal_srch`` was stopped in its second detailed-routing pass.
    * - SR1
      - One abandonment threshold serves AL4 and AL16 hypotheses, but metrics
        scale with the combined LLR magnitudes, so a threshold that stops AL4

@@ -1,0 +1,211 @@
+Verification
+============
+
+The design is checked by self-checking simulation against one bit-true C
+reference model, by line, branch and functional coverage of those runs, by
+SymbiYosys proofs of the units whose ordering and ownership rules simulation
+checks least well, and by a table of one-line RTL mutants. Every check runs
+in CI through ``.ci/run``, which calls the make targets below.
+
+Testbenches
+-----------
+
+The top-level testbench (``dv/tb/``) drives ``gal_top`` through a host model
+that writes registers and descriptors and services the interrupt, an AXI4
+memory model with random latency, backpressure and reordered read data, and
+a demapper that fills control regions with quantized AWGN LLRs. Expected
+values come from the C model (``dv/model/``, called through DPI) and from
+py3gpp with the steps that py3gpp 0.6.0 lacks written from TS 38.212 in
+``dv/py/``. gal_cons, gal_crc, gal_dma, gal_enc, gal_host, gal_rrec,
+gal_sort and gal_srch have testbenches of their own, and gal_tree, gal_node,
+gal_sort and gal_crc are tested together as the list engine
+(``dv/unit/engine``), step for step against the model's trace. The checkers
+in ``dv/chk/`` are bound into every testbench that compiles their unit, and
+hold the handshake, FIFO and invariant assertions, among them the three
+invariants of the decoder: the survivors are the L lowest metrics under the
+tie rule, every surviving path has zero frozen bits and a re-encoded
+codeword that agrees with its decisions, and no hit leaves without a full
+CRC and RNTI match.
+
+Every build uses ``--x-initial unique --x-assign unique`` and every run
+``+verilator+rand+reset+2`` with a fixed seed, so state that the reset does
+not set starts random. A test prints one ``TEST <name> PASS|FAIL`` line, and a
+run that ends without one fails. Tests that fail and stay in the suite are
+named in ``dv/known_failures.txt`` and reported without failing ``make
+test``. A listed test that did not run fails it.
+
+Coverage
+--------
+
+Every testbench is built with Verilator line coverage and user cover points,
+and each run writes its own data file to ``build/cov/data``, named after the
+testbench, the test and the seed. ``make coverage`` merges these files with
+``verilator_coverage`` and checks each unit, a unit being one directory of
+``rtl/`` (``rtl/gal_pkg.sv`` counts with ``rtl/top/``). Points are counted
+without their instance path, so a line is covered when any instance reached
+it in any run. The line figure counts the source lines of Verilator's line
+points. The branch figure counts branch arms: each ``if``, ``else if``,
+``else`` and case item, the missing ``else`` of an ``if``, and both sides of
+every ``?:``. Verilator 5.052 reports the first four as line points of kind
+``if``, ``elsif``, ``else`` and ``case``, and the others as branch points.
+Every line and arm that no run reached is listed in
+``build/cov/uncovered.txt``. ``gal_top`` and ``gal_pkg`` hold instances,
+wiring and types only, so they have no points. Lines left out of the figures
+are listed with their reasons in ``dv/cov/exclusions.txt``, and an exclusion
+that holds no point fails the target. ``make COV=0`` builds the testbenches
+without coverage, and ``make mutants`` builds its copies that way.
+
+The cover points of the top-level tests are in ``dv/tb/gal_tb_cover.sv``.
+Each bin is reported by name with its hit count, and a bin that was never
+hit fails ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Group
+     - Sampled at
+     - Bins
+   * - node_cg
+     - every node of the list engine
+     - node class x size 8, 16, 32 x L = 1, 2, 4, 8 (108)
+   * - search_cg
+     - every aggregation level in the candidate list of a SEARCH job that
+       completed with STATUS_OK
+     - level x a duplicate entry at that level x one or two payload sizes x
+       a hit at that level x abandonment threshold zero or not (80)
+   * - abort_cg
+     - every job that completed with STATUS_ABORTED
+     - phase of the job when its ring's abort started (16)
+   * - encode_cg
+     - every construction request of an ENCODE job
+     - rate-matching mode x code (11)
+   * - host_cpl_cg
+     - every completion record that the host model collects
+     - ring (4), status (5)
+   * - host_priority_cg
+     - every dispatch
+     - ring r dispatched ahead of an older job of a ring s > r for the same
+       engine (6)
+   * - host_irq_cg
+     - every rising edge of ``irq``
+     - COAL_COUNT of 1 reached, COAL_COUNT above 1 reached, COAL_TIMER
+       reached with fewer completions pending
+
+The abort phases of DECODE and SEARCH are queued (completed with tag 0, so
+the descriptor was never read), held (read but never dispatched), staged
+(the second job at the decoder), front end (no decode of the job has
+started), decoding and result write (after a verdict). The ENCODE phases are
+queued, held, construction and output. The encoder asks for its masks as it
+starts the payload read, so the read is counted with construction. The
+ENCODE code is CRC6 with three parity-check bits, the same with the
+minimum-weight parity-check bit, CRC11 with one segment or CRC11 with two
+segments. CRC6 always has the parity-check bits and is never segmented, so
+these are not crossed. Shortening with the minimum-weight bit is left out
+because it needs K/E above 7/16 and E - K + 3 above 192 with K at most 25.
+
+Coverage of the suite on the current tree, from one ``.ci/run`` test stage
+followed by ``make coverage``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branch arms
+   * - host
+     - 253 of 253 (100%)
+     - 238 of 238 (100%)
+   * - dma
+     - 173 of 173 (100%)
+     - 158 of 159 (99.4%)
+   * - srch
+     - 147 of 147 (100%)
+     - 174 of 174 (100%)
+   * - rrec
+     - 97 of 97 (100%)
+     - 42 of 42 (100%)
+   * - cons
+     - 307 of 307 (100%)
+     - 209 of 211 (99.1%)
+   * - tree
+     - 187 of 187 (100%)
+     - 140 of 144 (97.2%)
+   * - node
+     - 384 of 384 (100%)
+     - 190 of 194 (97.9%)
+   * - sort
+     - 53 of 53 (100%)
+     - 17 of 17 (100%)
+   * - crc
+     - 259 of 259 (100%)
+     - 163 of 166 (98.2%)
+   * - enc
+     - 369 of 373 (98.9%)
+     - 329 of 336 (97.9%)
+   * - common
+     - 25 of 25 (100%)
+     - 58 of 59 (98.3%)
+
+Every bin of every cover group was hit in that run.
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys tasks described in
+``dv/formal/README.md``: the selection rule of gal_sort at full size by
+k-induction, the read-buffer page and in-flight rules of gal_dma_rd, the
+ring, dispatch and completion-ring rules of gal_host, and the hand-shake,
+buffer, job and write rules of gal_srch, the last three by bounded model
+checking at the depths given there. Each property is also a concurrent
+assertion in the unit's bound checker. A task passes only on its own
+``DONE (PASS)`` line. Tasks named in ``dv/formal/known_failures.txt`` are
+reported without failing the target. In the last runs 15 tasks passed and
+the three listed ones (the gal_sort slot and selection checks and the
+gal_srch job count) ran out of their time bounds.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line RTL faults, drawn with shuf by
+``dv/mutants/draw.py`` across the units from a fixed list of operators,
+about half in control logic. These are deliberate test bugs. ``make
+mutants`` applies each row to a copy of the tree and runs the row's test
+until its first failing line. A row that its test does not fail must be
+proved equivalent by ``make mutants-eqy`` (an eqy configuration per row in
+``dv/mutants/eqy/``) or carry a written waiver, and at most two rows are
+waived. A row leaves the table only when it does not build or its line is
+gone, and new draws only append rows, for example ``draw.py --unit tree
+--count 2 --since <commit>`` for two rows on the lines of gal_tree changed
+since that commit.
+
+CI time
+-------
+
+Builds, test targets, proofs and mutant rows take their job count from
+``JOBS``, which defaults to ``nproc``, so a run under ``taskset -c 0,1`` uses
+two. A unit testbench build takes at most two jobs, because the test stage
+runs several side by side. ``lint``, ``elab``, ``formal`` and
+``mutants-eqy`` need no testbench build and run beside ``test``.
+``coverage`` reads the data that ``test`` left, and ``mutants`` runs last.
+
+The top-level testbench is built once and shared by every top-level target.
+Its test code is one process of about 270,000 lines of generated C++,
+because Verilator inlines every task into it, so the files holding
+testbench processes are compiled without optimization
+(``dv/tb/tb_cxx.mk``). Verilating it takes about 650 s on one core, which is
+the longest serial step of the run. The gal_dma, gal_host, gal_srch and
+gal_enc testbenches and their mutant copies are compiled at ``-O0``, because
+with optimization they take minutes to compile and seconds to run. Generated
+C++ goes through ccache, which ``.ci/run`` installs where the machine lacks
+it.
+
+Two runs of ``.ci/run`` were made side by side on one 8-core machine, each
+with an empty HOME and a cold build folder. On two cores (``taskset -c 0,1``)
+the tree before its last two top-level tests took 68 minutes: test 2,162 s
+wall (4,746 s user), lint 193 s, elab 386 s, formal 1,800 s and mutants-eqy
+945 s beside it, and mutants 1,905 s (3,383 s user). On the other six cores
+the tree with those two tests took 52 minutes: test 1,839 s (5,117 s user),
+formal 1,700 s and mutants 1,289 s (4,433 s user). The six-core run shared the
+machine with the two-core run and with long simulations, so neither figure is
+that of an idle machine.
