@@ -129,7 +129,8 @@ passes. In the two-core run every mutant row was killed or proved equivalent
 but M09 (waived). In the six-core run M37, which stalls the list engine, gave
 no test result within the 1,200 s allowed a row. The engine testbench's only
 bound on a stalled decode was then its 4,000,000-cycle simulation limit, and
-it now also fails a decode that gives no verdict within 20,000 cycles.
+it now also fails a decode that gives no verdict within 20,000 cycles. With
+that, M37 is killed in 236 s (`make mutants MUTANT_ROWS=M37`).
 
 ## Measured results
 
