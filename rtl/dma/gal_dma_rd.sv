@@ -113,6 +113,8 @@ module gal_dma_rd
   logic                                                      deliver_done;
   logic              [   DmaPageIdxW-1:0]                    deliver_first;
   logic                                                      release_one;
+  logic              [ DmaRdChannels-1:0]                    channel_taken;
+  logic              [ DmaRdChannels-1:0]                    channel_given;
   logic                                                      release_two;
   logic              [   DmaBufAddrW-1:0]                    buf_rd_addr;
   logic              [      AxiDataW-1:0]                    buf_rd_data;
@@ -364,6 +366,13 @@ module gal_dma_rd
   end
 
   // page and tag bookkeeping
+  always_comb begin
+    for (int channel = 0; channel < DmaRdChannels; channel++) begin
+      channel_taken[channel] = issue && issue_channel == DmaRdChanW'(channel);
+      channel_given[channel] = release_one && deliver_channel == DmaRdChanW'(channel);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= '0;
@@ -381,13 +390,10 @@ module gal_dma_rd
         end
       end
       for (int channel = 0; channel < DmaRdChannels; channel++) begin
-        logic taken;
-        logic given;
-        taken = issue && issue_channel == DmaRdChanW'(channel);
-        given = release_one && deliver_channel == DmaRdChanW'(channel);
-        if (taken || given) begin
-          held_q[channel] <= held_q[channel] + (taken ? DmaPageCountW'(issue_two) + 1'b1 : '0) -
-              (given ? DmaPageCountW'(release_two) + 1'b1 : '0);
+        if (channel_taken[channel] || channel_given[channel]) begin
+          held_q[channel] <= held_q[channel] +
+              (channel_taken[channel] ? DmaPageCountW'(issue_two) + 1'b1 : '0) -
+              (channel_given[channel] ? DmaPageCountW'(release_two) + 1'b1 : '0);
         end
       end
       if (issue || release_one) begin
