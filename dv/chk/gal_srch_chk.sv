@@ -1,6 +1,8 @@
 module gal_srch_chk
   import gal_pkg::*;
-(
+#(
+    localparam int unsigned JobCountW = $clog2(SrchJobSlots + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -56,6 +58,8 @@ module gal_srch_chk
     input logic [SrchJobSlots-1:0] job_valid,
     input logic [SrchJobSlots-1:0] job_aborted,
     input logic [ SrchJobIdxW-1:0] job_tail,
+    input logic [ SrchJobIdxW-1:0] job_head,
+    input logic [   JobCountW-1:0] job_count,
     input logic [   SrchPairs-1:0] pair_busy,
     input logic                    code_full,
     input logic                    ready_full,
@@ -177,6 +181,19 @@ module gal_srch_chk
   assign done_new   = srch_host_done_valid && !done_held_q;
   assign start_new  = srch_tree_start_valid && !start_held_q;
   assign gather_new = srch_dma_gather_req_valid && srch_rrec_fill_valid && !gather_held_q;
+
+  // the job table is a ring of job_count valid slots from job_head
+  logic job_ring_ok;
+
+  always_comb begin
+    job_ring_ok = (job_tail == job_head + SrchJobIdxW'(job_count));
+    for (int j = 0; j < SrchJobSlots; j++) begin
+      if (job_valid[j] != (((SrchJobIdxW'(j) - job_head) < SrchJobIdxW'(job_count)) ||
+                           (job_count == SrchJobSlots))) begin
+        job_ring_ok = 1'b0;
+      end
+    end
+  end
 
   // output handshakes
   gal_stream_chk #(
@@ -356,6 +373,22 @@ module gal_srch_chk
   assert property (@(posedge clk) disable iff (!rst_n) order_count_q <= SrchJobSlots + 1)
   else $error("%m: more jobs taken than the job table holds");
 
+  // the invariants that close the job count proof by induction
+  jobs_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   order_count_q == job_count + (srch_host_done_valid ? 1 : 0))
+  else $error("%m: open jobs differ from the job table count plus a pending done");
+
+  job_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (job_count <= SrchJobSlots) &&
+                   (!srch_host_job_ready || (job_count < SrchJobSlots)))
+  else $error("%m: job table count over its slots, or ready with the table full");
+
+  job_ring_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ring_ok)
+  else $error("%m: valid job slots are not the ring from head to tail");
+
   no_write_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) wr_req_new |-> !job_aborted[hit_job])
   else $error("%m: hit write offered after the abort of its job");
@@ -372,6 +405,8 @@ bind gal_srch gal_srch_chk u_gal_srch_chk (
     .job_valid  (job_valid_q),
     .job_aborted(job_aborted_q),
     .job_tail   (job_tail_q),
+    .job_head   (job_head_q),
+    .job_count  (job_count_q),
     .pair_busy  (u_front.pair_busy_q),
     .code_full  (u_front.code_full_q),
     .ready_full (u_front.ready_full_q),

@@ -13,8 +13,8 @@ held: mode bmc
 held: depth 24
 buffers: mode bmc
 buffers: depth 24
-jobs: mode bmc
-jobs: depth 24
+jobs: mode prove
+jobs: depth 3
 writes: mode bmc
 writes: depth 24
 cover: mode cover
@@ -22,7 +22,7 @@ cover: depth 24
 bmc: timeout 1500
 held: timeout 1500
 buffers: timeout 1500
-jobs: timeout 600
+jobs: timeout 300
 writes: timeout 1500
 cover: timeout 1500
 multiclock off
@@ -31,7 +31,7 @@ multiclock off
 bmc: abc bmc3
 held: abc bmc3
 buffers: abc bmc3
-jobs: abc bmc3
+jobs: smtbmc yices
 writes: abc bmc3
 cover: smtbmc boolector
 

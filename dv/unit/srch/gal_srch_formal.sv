@@ -324,6 +324,18 @@ module gal_srch_formal
 `ifdef GAL_SRCH_JOBS
       if (srch_host_done_valid) assert (jobs_out_q != '0);
       assert (jobs_out_q <= CountW'(SrchJobSlots + 1));
+
+      // helper invariants for induction: the open jobs are the table's jobs plus a pending
+      // done, and the table is a ring of valid slots from its head
+      assert (jobs_out_q == CountW'(u_dut.job_count_q) + CountW'(u_dut.done_valid_q));
+      assert (u_dut.job_count_q <= SrchJobSlots);
+      if (srch_host_job_ready) assert (u_dut.job_count_q < SrchJobSlots);
+      assert (u_dut.job_tail_q == u_dut.job_head_q + SrchJobIdxW'(u_dut.job_count_q));
+      for (int j = 0; j < SrchJobSlots; j++) begin
+        assert (u_dut.job_valid_q[j] ==
+                ((SrchJobIdxW'(j) - u_dut.job_head_q) < SrchJobIdxW'(u_dut.job_count_q) ||
+                 u_dut.job_count_q == SrchJobSlots));
+      end
 `endif
 `ifdef GAL_SRCH_WRITES
       if (wr_req_new) assert (!u_dut.job_aborted_q[u_dut.u_hit.job_q]);
