@@ -172,9 +172,15 @@ Mutants
 about half in control logic. These are deliberate test bugs. ``make
 mutants`` applies each row to a copy of the tree and runs the row's test
 until its first failing line. A row that its test does not fail must be
-proved equivalent by ``make mutants-eqy`` (an eqy configuration per row in
-``dv/mutants/eqy/``) or carry a written waiver, and at most two rows are
-waived. A row leaves the table only when it does not build or its line is
+proved equivalent by ``make mutants-eqy`` or carry a written waiver, and at
+most two rows are waived. Each proved row has an eqy configuration in
+``dv/mutants/eqy/``, or a Yosys equivalence script there when eqy's
+partitions of the module take too long. M09's script gives every signal of
+gal_crc_path that keeps its name an equivalence cell and proves them
+together by induction over five cycles. The step that M09 adds reads
+``winner`` and ``slot_q`` one slot past their end. Such a read returns x, so
+the step's if statement never runs in simulation, and the proof shows the
+two versions equivalent as Yosys reads them. A row leaves the table only when it does not build or its line is
 gone, and new draws only append rows, for example ``draw.py --unit tree
 --count 2 --since <commit>`` for two rows on the lines of gal_tree changed
 since that commit.

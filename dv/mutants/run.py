@@ -37,10 +37,11 @@ if not picks:
 rows = table.load()
 
 
-# a row waived as equivalent needs its eqy config beside the table, and its proof runs with
-# the rows. other waivers are counted against the limit.
+# a row waived as equivalent needs its eqy config or Yosys equivalence script beside the table,
+# and its proof runs with the rows. other waivers are counted against the limit.
 def proved_equivalent(row):
-    return row[9].startswith("equivalent") and (HERE / "eqy" / (row[0] + ".eqy")).exists()
+    return row[9].startswith("equivalent") and any(
+        (HERE / "eqy" / (row[0] + suffix)).exists() for suffix in (".eqy", ".ys"))
 
 
 unproved = [r[0] for r in rows if r[9] and not proved_equivalent(r)]

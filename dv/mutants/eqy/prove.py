@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Prove mutants of the table equivalent to the unchanged RTL with eqy."""
+"""Prove mutants of the table equivalent to the unchanged RTL with eqy, or with a Yosys
+equivalence script where eqy's partitions take too long."""
 import argparse
 import os
 import pathlib
@@ -47,6 +48,8 @@ def attempt(row, work, jobs, timeout):
     ident, unit = row[:2]
     config = HERE / (ident + ".eqy")
     if not config.exists():
+        config = HERE / (ident + ".ys")
+    if not config.exists():
         return "no eqy config"
 
     place = pathlib.Path(work) / ident
@@ -67,10 +70,14 @@ def attempt(row, work, jobs, timeout):
     # eqy runs yosys from its own working directory, where the .f lists are. a proof that
     # runs out of time is stopped with every solver it started, and counts as not proved
     env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
-    log = place / "eqy.txt"
+    script = config.suffix == ".ys"
+    log = place / ("yosys.txt" if script else "eqy.txt")
+    command = ["yosys", "-q", "-l", log.name, config.name] if script else \
+        ["eqy", "-f", "-j", str(jobs), config.name]
+    tool = command[0]
     try:
-        with log.open("w") as sink:
-            run = subprocess.Popen(["eqy", "-f", "-j", str(jobs), config.name], cwd=place,
+        with (place / "run.txt").open("w") if script else log.open("w") as sink:
+            run = subprocess.Popen(command, cwd=place,
                                    env=env, stdout=sink, stderr=subprocess.STDOUT,
                                    start_new_session=True)
             try:
@@ -80,12 +87,15 @@ def attempt(row, work, jobs, timeout):
                 run.wait()
                 return "time-out after %d s, see %s" % (timeout, log)
     except FileNotFoundError:
-        return "eqy not found"
-    output = log.read_text(errors="replace")
+        return "%s not found" % tool
+    output = log.read_text(errors="replace") if log.exists() else ""
     if run.returncode != 0:
-        return "eqy exit %d, see %s" % (run.returncode, log)
-    if "Successfully proved designs equivalent" not in output or "DONE (PASS" not in output:
-        return "no equivalence verdict, see %s" % (place / "eqy.txt")
+        return "%s exit %d, see %s" % (tool, run.returncode, log)
+    if script:
+        if "Equivalence successfully proven!" not in output:
+            return "no equivalence verdict, see %s" % log
+    elif "Successfully proved designs equivalent" not in output or "DONE (PASS" not in output:
+        return "no equivalence verdict, see %s" % log
     return None
 
 
@@ -102,7 +112,7 @@ def main():
 
     # without ids, every row waived as equivalent is proved and must have a config. a config
     # kept for a row with another waiver runs only when it is named
-    configs = {p.stem for p in HERE.glob("*.eqy")}
+    configs = {p.stem for p in HERE.glob("*.eqy")} | {p.stem for p in HERE.glob("*.ys")}
     waived = sorted(i for i, r in rows.items() if r[9].startswith("equivalent"))
     ids = args.ids or [i for i in waived if i in configs]
     missing = [] if args.ids else [i for i in waived if i not in configs]
