@@ -156,13 +156,15 @@ Proofs
 ``dv/formal/README.md``: the selection rule of gal_sort at full size by
 k-induction, the read-buffer page and in-flight rules of gal_dma_rd, the
 ring, dispatch and completion-ring rules of gal_host, and the hand-shake,
-buffer, job and write rules of gal_srch, the last three by bounded model
-checking at the depths given there. Each property is also a concurrent
-assertion in the unit's bound checker. A task passes only on its own
-``DONE (PASS)`` line. Tasks named in ``dv/formal/known_failures.txt`` are
-reported without failing the target. In the last runs 15 tasks passed and
-the three listed ones (the gal_sort slot and selection checks and the
-gal_srch job count) ran out of their time bounds.
+buffer, job and write rules of gal_srch. The gal_srch job count is proved by
+k-induction with helper invariants on the job table, and the other gal_dma_rd,
+gal_host and gal_srch tasks are bounded at the depths given there. Each
+property and each helper invariant is also a concurrent assertion in the
+unit's bound checker. A task passes only on its own ``DONE (PASS)`` line.
+Tasks named in ``dv/formal/known_failures.txt`` are reported without failing
+the target. In the last run of ``make formal`` (1,106 s of wall time) 16
+tasks passed, and the two listed ones, the gal_sort slot and selection
+checks, ran out of their 120 s bounds.
 
 Mutants
 -------

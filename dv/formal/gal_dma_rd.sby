@@ -14,9 +14,9 @@ issue: depth 11
 address: mode bmc
 address: depth 10
 release: mode bmc
-release: depth 8
+release: depth 10
 data: mode bmc
-data: depth 8
+data: depth 10
 cover: mode cover
 cover: depth 12
 timeout 600

@@ -22,7 +22,7 @@ cover: depth 24
 bmc: timeout 1500
 held: timeout 1500
 buffers: timeout 1500
-jobs: timeout 300
+jobs: timeout 120
 writes: timeout 1500
 cover: timeout 1500
 multiclock off
