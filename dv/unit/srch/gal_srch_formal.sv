@@ -325,8 +325,8 @@ module gal_srch_formal
       if (srch_host_done_valid) assert (jobs_out_q != '0);
       assert (jobs_out_q <= CountW'(SrchJobSlots + 1));
 
-      // helper invariants for induction: the open jobs are the table's jobs plus a pending
-      // done, and the table is a ring of valid slots from its head
+      // for the induction step, the open jobs are the table's jobs plus a pending done, and
+      // the table is a ring of valid slots from its head
       assert (jobs_out_q == CountW'(u_dut.job_count_q) + CountW'(u_dut.done_valid_q));
       assert (u_dut.job_count_q <= SrchJobSlots);
       if (srch_host_job_ready) assert (u_dut.job_count_q < SrchJobSlots);
