@@ -156,13 +156,15 @@ Proofs
 ``dv/formal/README.md``: the selection rule of gal_sort at full size by
 k-induction, the read-buffer page and in-flight rules of gal_dma_rd, the
 ring, dispatch and completion-ring rules of gal_host, and the hand-shake,
-buffer, job and write rules of gal_srch, the last three by bounded model
-checking at the depths given there. Each property is also a concurrent
-assertion in the unit's bound checker. A task passes only on its own
-``DONE (PASS)`` line. Tasks named in ``dv/formal/known_failures.txt`` are
-reported without failing the target. In the last runs 15 tasks passed and
-the three listed ones (the gal_sort slot and selection checks and the
-gal_srch job count) ran out of their time bounds.
+buffer, job and write rules of gal_srch. The gal_srch job count is proved by
+k-induction with helper invariants on the job table, and the other gal_dma_rd,
+gal_host and gal_srch tasks are bounded at the depths given there. Each
+property and each helper invariant is also a concurrent assertion in the
+unit's bound checker. A task passes only on its own ``DONE (PASS)`` line.
+Tasks named in ``dv/formal/known_failures.txt`` are reported without failing
+the target. In the last run of ``make formal`` (1,106 s of wall time) 16
+tasks passed, and the two listed ones, the gal_sort slot and selection
+checks, ran out of their 120 s bounds.
 
 Mutants
 -------
@@ -172,9 +174,15 @@ Mutants
 about half in control logic. These are deliberate test bugs. ``make
 mutants`` applies each row to a copy of the tree and runs the row's test
 until its first failing line. A row that its test does not fail must be
-proved equivalent by ``make mutants-eqy`` (an eqy configuration per row in
-``dv/mutants/eqy/``) or carry a written waiver, and at most two rows are
-waived. A row leaves the table only when it does not build or its line is
+proved equivalent by ``make mutants-eqy`` or carry a written waiver, and at
+most two rows are waived. Each proved row has an eqy configuration in
+``dv/mutants/eqy/``, or a Yosys equivalence script there when eqy's
+partitions of the module take too long. M09's script gives every signal of
+gal_crc_path that keeps its name an equivalence cell and proves them
+together by induction over five cycles. The step that M09 adds reads
+``winner`` and ``slot_q`` one slot past their end. Such a read returns x, so
+the step's if statement never runs in simulation, and the proof shows the
+two versions equivalent as Yosys reads them. A row leaves the table only when it does not build or its line is
 gone, and new draws only append rows, for example ``draw.py --unit tree
 --count 2 --since <commit>`` for two rows on the lines of gal_tree changed
 since that commit.
