@@ -1065,6 +1065,19 @@ four times or more the rows that the memory needs. The memories are
 therefore flip-flop arrays behind the common wrapper ``gal_ram_2r1w_flop``,
 with asynchronous reads.
 
+Decided bits
+~~~~~~~~~~~~
+
+gal_crc keeps the decided information bits of each path in decoding order,
+in 21 chunks of 8 bits. A path slot holds the chunk being filled and, for
+each completed chunk, the number of the row that holds it. Every path
+decides the same positions, so one group of node bits completes a chunk in
+all slots at once, and each valid slot then writes its own row of that
+chunk. A survivor map therefore copies 63 bits of row numbers and the 8 bits
+of the open chunk from the parent slot, not 168 decided bits. At the end of
+a decode the winner's rows and open chunk are read into the verdict stage,
+and the positions past the open chunk read as zero.
+
 Measured figures
 ~~~~~~~~~~~~~~~~
 

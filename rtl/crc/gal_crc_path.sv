@@ -36,7 +36,8 @@ module gal_crc_path
     logic [RntiMax-1:0] rnti_mask;
     logic fail;
     logic [RelW-1:0] rel;
-    logic [CrcBitsW-1:0] bits;
+    logic [CrcChunks-1:0][SlotIdxW-1:0] chunk_row;
+    logic [CrcLanes-1:0] open_bits;
   } slot_t;
 
   logic [ListMax-1:0] slot_valid_q;
@@ -134,6 +135,8 @@ module gal_crc_path
   logic [ListMax-1:0][RntiMax-1:0] fold_rnti_mask;
   logic [ListMax-1:0] fold_fail;
   logic [ListMax-1:0][2*CrcLanes-1:0] place_bits;
+  logic [ListMax-1:0][CrcLanes-1:0] open_fill;
+  logic chunk_seal;
 
   always_comb begin
     check_mask = '0;
@@ -174,6 +177,38 @@ module gal_crc_path
 
       for (int w = 0; w < 2 * CrcLanes; w++) begin
         place_bits[s][w] = |(path_op.place[w] & path_op.u[s]);
+      end
+      for (int p = 0; p < CrcLanes; p++) begin
+        open_fill[s][p] = place_any[p] ? place_bits[s][p] : slot_q[s].open_bits[p];
+      end
+    end
+  end
+
+  // a group fills the open chunk from the information count on without gaps, so the chunk is
+  // complete once its last position is placed
+  assign chunk_seal = place_any[CrcLanes-1];
+
+  // decided bits, one row per slot and chunk. every slot completes a chunk at the same group
+  // and writes its own row, and only rows written in this decode are read, so none is reset.
+  logic [CrcChunkW-1:0] open_chunk_q;
+  logic [CrcChunks-1:0][ListMax-1:0][CrcLanes-1:0] sealed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_chunk_q <= '0;
+    end else if (op_start) begin
+      open_chunk_q <= '0;
+    end else if (op_bits && chunk_seal) begin
+      open_chunk_q <= path_op.chunk + CrcChunkW'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CrcChunks; c++) begin
+      for (int s = 0; s < ListMax; s++) begin
+        if (op_bits && chunk_seal && slot_valid_q[s] && (path_op.chunk == CrcChunkW'(c))) begin
+          sealed_q[c][s] <= open_fill[s];
+        end
       end
     end
   end
@@ -229,13 +264,11 @@ module gal_crc_path
           slot_q[s].parity <= fold_parity[s];
           slot_q[s].rnti_mask <= fold_rnti_mask[s];
           slot_q[s].fail <= fold_fail[s];
-          for (int b = 0; b < CrcBitsW; b++) begin
-            if ((b / CrcLanes) == int'(path_op.chunk) && place_any[b%CrcLanes]) begin
-              slot_q[s].bits[b] <= place_bits[s][b%CrcLanes];
-            end
-            if ((b / CrcLanes) == int'(path_op.chunk) + 1 && place_any[CrcLanes+b%CrcLanes]) begin
-              slot_q[s].bits[b] <= place_bits[s][CrcLanes+b%CrcLanes];
-            end
+          if (chunk_seal) begin
+            slot_q[s].chunk_row[path_op.chunk] <= SlotIdxW'(s);
+            slot_q[s].open_bits <= place_bits[s][2*CrcLanes-1:CrcLanes];
+          end else begin
+            slot_q[s].open_bits <= open_fill[s];
           end
         end
       end
@@ -335,6 +368,19 @@ module gal_crc_path
   assign path_stop_rule = path_stop && test_rule;
 
   gal_crc_winner_t end_winner;
+  logic [CrcChunks-1:0][SlotIdxW-1:0] winner_row;
+  logic [CrcLanes-1:0] winner_open;
+
+  always_comb begin
+    winner_row  = '0;
+    winner_open = '0;
+    for (int s = 0; s < ListMax; s++) begin
+      if (winner[s]) begin
+        winner_row  = winner_row | slot_q[s].chunk_row;
+        winner_open = winner_open | slot_q[s].open_bits;
+      end
+    end
+  end
 
   always_comb begin
     end_winner = '0;
@@ -349,7 +395,13 @@ module gal_crc_path
       if (winner[s]) begin
         end_winner.rnti_mask = end_winner.rnti_mask | slot_q[s].rnti_mask;
         end_winner.metric = end_winner.metric | slot_q[s].metric;
-        end_winner.bits = end_winner.bits | slot_q[s].bits;
+      end
+    end
+    for (int c = 0; c < CrcChunks; c++) begin
+      if (CrcChunkW'(c) < open_chunk_q) begin
+        end_winner.bits[c*CrcLanes+:CrcLanes] = sealed_q[c][winner_row[c]];
+      end else if (CrcChunkW'(c) == open_chunk_q) begin
+        end_winner.bits[c*CrcLanes+:CrcLanes] = winner_open;
       end
     end
   end
