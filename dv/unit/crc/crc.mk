@@ -1,5 +1,5 @@
 CRC_BUILD := $(BUILD)/crc
-CRC_TESTS := clean flips dense crcpos rnti abort accsat reset close abandon abandon_random
+CRC_TESTS := clean flips dense lineage crcpos rnti abort accsat reset close abandon abandon_random
 CRC_SEEDS := 1 2
 CRC_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_crc_tb

@@ -306,7 +306,7 @@ def node_size(count):
 
 
 def run_decode(d, counts, flip_rate, steps_max=3, stop_early=True, flips_at=None, abort_at=None,
-               rel_max=4064, metric_max=PM_MAX, min_max=None):
+               rel_max=4064, metric_max=PM_MAX, min_max=None, flip_first=False):
     d.header()
     if abort_at == -1:
         d.emit("abort")
@@ -332,7 +332,7 @@ def run_decode(d, counts, flip_rate, steps_max=3, stop_early=True, flips_at=None
                 if flips_at is not None:
                     if base + i in flips_at:
                         local.append(i)
-                elif s != 0 and d.rng.random() < flip_rate:
+                elif (s != 0 or flip_first) and d.rng.random() < flip_rate:
                     local.append(i)
             flips[s] = local
         d.node(count, size=size, flips=flips)
@@ -384,6 +384,15 @@ def generate(test, seed):
             rntis = random_rntis(rng, rng.randint(1, 4))
             d = new(a, rng.randrange(4), rntis, rntis[rng.randrange(len(rntis))])
             run_decode(d, plan_nodes(rng, d.k), flip_rate=rng.choice([0.01, 0.05, 0.3]))
+            out += d.lines
+    elif test == "lineage":
+        # slot 0 takes wrong bits too, so a winner that reads another slot's bits is caught
+        for n in range(120):
+            a = rng.randint(1, 140)
+            rntis = random_rntis(rng, rng.randint(1, 4))
+            d = new(a, 3, rntis, rntis[rng.randrange(len(rntis))])
+            run_decode(d, plan_nodes(rng, d.k), flip_rate=rng.choice([0.005, 0.01, 0.02]),
+                       flip_first=True)
             out += d.lines
     elif test == "crcpos":
         # every path takes one wrong CRC bit, at each CRC position in turn
