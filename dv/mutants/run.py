@@ -21,6 +21,10 @@ HERE = pathlib.Path(__file__).parent
 WORK = pathlib.Path(os.environ.get("MUTANT_WORK", ROOT / "build" / "mutants")).resolve()
 EQY_WORK = WORK.parent / "mutants-eqy"
 TIMEOUT = 1200
+
+# every copy compiles through the object cache of the tree, also when this runs outside make,
+# so the files that a row's one changed line leaves alone are compiled once
+os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 SLOW_TESTS = ["test-engine", "test-dma", "test-enc", "test-host", "test-srch", "test-crc"]
 WAIVED_MAX = 2
 
@@ -121,14 +125,25 @@ def run_row(row):
     return row, "ERROR no test result (build failure, crash or time-out)", seconds
 
 
-# with MUTANT_EQY=read the verdicts of an earlier make mutants-eqy are read, not proved again
+# with MUTANT_EQY=read the verdicts of make mutants-eqy are read, not proved again. that run
+# may go on beside this one, in which case MUTANT_EQY_DONE names a file that appears when it ends
+READ_PROOFS = os.environ.get("MUTANT_EQY") == "read"
+PROOFS_DONE = os.environ.get("MUTANT_EQY_DONE")
+
+
 def prove_row(row):
     start = time.monotonic()
-    if os.environ.get("MUTANT_EQY") == "read":
+    if READ_PROOFS:
         reason = prove.verdict(row[0], EQY_WORK)
     else:
         reason = prove.prove(row, EQY_WORK, jobs=1)
     return row[0], reason, time.monotonic() - start
+
+
+def wait_for_proofs():
+    if PROOFS_DONE:
+        while not os.path.exists(PROOFS_DONE):
+            time.sleep(5)
 
 
 # proofs and the rows of the longest builds start first
@@ -144,18 +159,22 @@ jobs = int(os.environ.get("MUTANT_JOBS") or len(os.sched_getaffinity(0)))
 # rows run side by side, so each copy builds with at most two jobs
 COPY_JOBS = min(2, jobs)
 with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-    proofs = [pool.submit(prove_row, row) for row in rows if proved_equivalent(row)]
+    proving = [row for row in rows if proved_equivalent(row)]
+    proofs = [] if READ_PROOFS else [pool.submit(prove_row, row) for row in proving]
     tests = [pool.submit(run_row, row) for row in sorted(rows, key=cost)]
+    done = {}
+    for future in tests:
+        row, outcome, seconds = future.result()
+        done[row[0]] = (row, outcome, seconds)
+    if READ_PROOFS:
+        wait_for_proofs()
+        proofs = [pool.submit(prove_row, row) for row in proving]
     proved = {}
     for future in proofs:
         ident, reason, seconds = future.result()
         proved[ident] = reason
         print(f"EQY {ident} " + (f"NOT PROVED ({reason})" if reason else "PROVED")
               + f" ({seconds:.0f} s)", flush=True)
-    done = {}
-    for future in tests:
-        row, outcome, seconds = future.result()
-        done[row[0]] = (row, outcome, seconds)
     for row in rows:
         row, outcome, seconds = done[row[0]]
         ident, unit, path, number, kind, operator = row[:6]
