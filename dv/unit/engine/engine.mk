@@ -3,7 +3,7 @@ ENGINE_TESTS := directed random noisy clean zero ties roots cover abort abort_fg
 ENGINE_SEEDS := 1 2
 ENGINE_VFLAGS := --binary --timing --assert -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_engine_tb \
-  -Idv/model -CFLAGS -I$(abspath dv/model) -MAKEFLAGS "-f $(abspath dv/unit/engine/engine_cxx.mk)"
+  -Idv/model -CFLAGS -I$(abspath dv/model)
 ENGINE_C := dv/model/gal_model.c dv/model/gal_model_dpi.c dv/unit/engine/gal_engine_tb_dpi.c
 ENGINE_CHK := dv/chk/gal_tree_chk.sv dv/chk/gal_node_chk.sv dv/chk/gal_sort_chk.sv \
   dv/chk/gal_crc_chk.sv
