@@ -47,11 +47,12 @@ TEST_TARGETS += test-top
 
 tb-build: $(TB_BIN)
 
-# verilated alone, then compiled with the flags of dv/tb/tb_cxx.mk
+# Verilator's gate pass takes nine tenths of the verilation of this testbench, so it is turned
+# off (-fno-gate). verilated alone, then compiled with the flags of dv/tb/tb_cxx.mk
 $(TB_BIN): $(TB_SRC) $(TB_INC) $(TB_CHK) $(TB_C) $(shell find rtl -name '*.sv' -o -name '*.f') \
-  dv/tb/tb_cxx.mk
+  dv/tb/tb.mk dv/tb/tb_cxx.mk
 	@mkdir -p $(TB_OBJ)
-	$(VERILATOR) --cc --exe --main --timing --assert -j $(TB_JOBS) --output-split 20000 \
+	$(VERILATOR) --cc --exe --main --timing --assert -fno-gate -j $(TB_JOBS) --output-split 20000 \
 	  --output-split-cfuncs 2000 --output-groups 0 --x-initial unique --x-assign unique \
 	  -Wno-fatal $(call cov_vflags,top,gal_tb) --top-module gal_tb -Mdir $(TB_OBJ) -o Vgal_tb \
 	  -Idv/tb -Idv/model -CFLAGS "-I$(CURDIR)/dv/model" \
@@ -159,12 +160,17 @@ $(TB_CASES)/search_twin.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	python3 dv/py/gal_cases.py twin --seed 34 --out $@ --e 1728 --rnti 17921 4660 \
 	  --pairs 40 57 57 40 41 100 100 41
 
+# the longest runs start first, so that none of them is left to run alone at the end
+TB_TESTS_LONG := noise_time decode_full_clean decode_class_cover decode_full_ties search_random \
+	decode_awgn decode_clean search_bench
+
 # every test prints its own TEST line; a run that ends without one is a failure.
 # the tests run side by side and are reported in list order
 define tb_run
 	@mkdir -p $(TB_DIR)/run
-	@printf '%s\n' $(1) | xargs -P $(TB_RUN_JOBS) -I{} sh -c '$(TB_BIN) +TEST={} +SEED=$(TB_SEED) \
-	  +verilator+seed+$(TB_SEED) $(TB_RUN) $(2) > $(TB_DIR)/run/{}.txt 2>&1' || true
+	@printf '%s\n' $(foreach t,$(TB_TESTS_LONG),$(filter $(t),$(1))) \
+	  $(filter-out $(TB_TESTS_LONG),$(1)) | xargs -P $(TB_RUN_JOBS) -I{} sh -c '$(TB_BIN) +TEST={} \
+	  +SEED=$(TB_SEED) +verilator+seed+$(TB_SEED) $(TB_RUN) $(2) > $(TB_DIR)/run/{}.txt 2>&1' || true
 	@for t in $(1); do \
 	  grep -E "ERROR" $(TB_DIR)/run/$$t.txt | head -12; \
 	  grep -E "^TEST " $(TB_DIR)/run/$$t.txt | sed -E 's/^TEST ([a-z])/TEST top.\1/'; \
