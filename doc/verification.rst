@@ -182,30 +182,115 @@ since that commit.
 CI time
 -------
 
-Builds, test targets, proofs and mutant rows take their job count from
-``JOBS``, which defaults to ``nproc``, so a run under ``taskset -c 0,1`` uses
-two. A unit testbench build takes at most two jobs, because the test stage
-runs several side by side. ``lint``, ``elab``, ``formal`` and
-``mutants-eqy`` need no testbench build and run beside ``test``.
-``coverage`` reads the data that ``test`` left, and ``mutants`` runs last.
+``.ci/run`` checks the tools, installs ccache and the Python packages where
+they are missing, and runs the stages below. Builds, test targets, proofs and
+mutant rows take their job count from ``JOBS``, which defaults to ``nproc``,
+so a run under ``taskset -c 0,1`` uses two.
 
-The top-level testbench is built once and shared by every top-level target.
-Its test code is one process of about 270,000 lines of generated C++,
-because Verilator inlines every task into it, so the files holding
-testbench processes are compiled without optimization
-(``dv/tb/tb_cxx.mk``). Verilating it takes about 650 s on one core, which is
-the longest serial step of the run. The gal_dma, gal_host, gal_srch and
-gal_enc testbenches and their mutant copies are compiled at ``-O0``, because
-with optimization they take minutes to compile and seconds to run. Generated
-C++ goes through ccache, which ``.ci/run`` installs where the machine lacks
-it.
+.. list-table::
+   :header-rows: 1
 
-Two runs of ``.ci/run`` were made side by side on one 8-core machine, each
-with an empty HOME and a cold build folder. On two cores (``taskset -c 0,1``)
-the tree before its last two top-level tests took 68 minutes: test 2,162 s
-wall (4,746 s user), lint 193 s, elab 386 s, formal 1,800 s and mutants-eqy
-945 s beside it, and mutants 1,905 s (3,383 s user). On the other six cores
-the tree with those two tests took 52 minutes: test 1,839 s (5,117 s user),
-formal 1,700 s and mutants 1,289 s (4,433 s user). The six-core run shared the
-machine with the two-core run and with long simulations, so neither figure is
-that of an idle machine.
+   * - Stage
+     - Command
+     - Starts
+   * - test
+     - ``make test``
+     - at once
+   * - coverage
+     - ``make coverage``
+     - after test
+   * - lint
+     - ``make lint``
+     - at once, beside test
+   * - elab
+     - ``make elab``
+     - at once, beside test
+   * - formal
+     - ``make formal``
+     - at once, beside test
+   * - mutants-eqy
+     - ``make mutants-eqy``
+     - at once, beside test
+   * - mutants
+     - ``MUTANT_EQY=read make mutants``
+     - at once, beside test, with half the jobs
+
+``make test`` runs its targets side by side, each into its own file, and a
+unit testbench build takes at most two jobs. The longest step is the build of
+the top-level testbench, which every top-level target shares. Its test code
+is one process of about 270,000 lines of generated C++, because Verilator
+inlines every task into it, so the files holding testbench processes are
+compiled without optimization (``dv/tb/tb_cxx.mk``). Verilator's gate pass
+took 1,950 s of a 2,126 s verilation of this testbench, so it is turned off
+(``-fno-gate``). Built both ways, the testbench gave the same result line and
+the same coverage counts in every top-level test. The top-level tests run side
+by side on the one binary, the longest first, and the 28 runs of the engine
+testbench also run side by side. The gal_dma, gal_host, gal_srch and gal_enc
+testbenches and their mutant copies are compiled at ``-O0``, because with
+optimization they take minutes to compile and seconds to run.
+
+The mutant rows need nothing from the test stage, so they start with it. They
+get half the jobs (one on two cores) because the test stage asks for all of
+them, and a row builds with at most two. A row copies ``rtl/``, ``dv/`` and
+the Makefile, applies its line, builds only its unit's testbench without
+coverage and runs only that unit's test, which is stopped at its first
+failing line. The copies compile through the object cache of the tree
+(``build/ccache``). Rows that start together find nothing of one another in
+it, so the first row of each test runs alone, and the other rows of that test
+start when it has ended and recompile only the files that their line changes.
+The verdicts of the equivalence proofs are read once
+``mutants-eqy`` has ended, which ``.ci/run`` marks with the file named in
+``MUTANT_EQY_DONE``.
+
+The figures below were measured on two cores (``taskset -c``) of an 8-core
+machine that other jobs were loading, with an empty private ccache unless a
+warm one is named, so the processor times compare better than the wall times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Command
+     - Before
+     - After
+   * - verilating the top-level testbench
+     - ``make build/tb/obj/Vgal_tb``
+     - 880 s processor, 2,126 s wall
+     - 127 s processor, 431 s wall
+   * - building the top-level testbench
+     - ``make build/tb/obj/Vgal_tb``
+     - 1,445 s processor, 3,695 s wall
+     - 675 s processor, 2,471 s wall
+   * - the 54 top-level tests, two at a time
+     - the runs of ``make JOBS=2 test-top``
+     - 477 s processor, 1,608 s wall
+     - 416 s processor, 1,017 s wall
+   * - the engine tests without coverage
+     - ``make COV=0 test-engine``
+     - 46 s processor, 134 s wall
+     - 41 s processor, 56 s wall
+   * - an engine mutant row after another engine row
+     - ``make JOBS=2 mutants MUTANT_ROWS="M22 M24"``
+     - 406 s processor (M22, first)
+     - 247 s processor (M24, second)
+
+The top-level runs were started as ``make test-top`` starts them, without its
+two Python checks. The mutant rows ran through ``dv/mutants/run.py`` with the
+settings of ``make mutants``. Building the engine testbench without coverage
+(``make COV=0 build/engine/obj/Vgal_engine_tb``) took 454 and 485 s of
+processor time in two builds. Its 195 generated files are compiled in four
+groups, and the row M19 changed one of these files, so its copy recompiled
+one group and took 155 s of processor time after an unchanged build. At
+``-O0`` the engine testbench builds in 301 s but its tests take 385 s instead
+of 41 s, so it keeps the default optimization.
+
+Before these changes two full runs of ``.ci/run`` were made side by side on
+one 8-core machine, each with an empty HOME and a cold build folder, with
+the mutant rows after the test stage. On six cores it took 52 minutes: test
+1,839 s (5,117 s user), formal 1,700 s beside it, and mutants 1,289 s
+(4,433 s user) after it. On two cores (``taskset -c 0,1``) it took 68
+minutes: test 2,162 s (4,746 s user), formal 1,800 s and mutants-eqy 945 s
+beside it, and mutants 1,905 s (3,383 s user). That run reports more user
+time than two cores can give in its wall time, so some of its processes ran
+on other cores, and the figure understates a run held to two cores. Neither
+machine was idle. No full run has been made since.

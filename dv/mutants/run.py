@@ -151,6 +151,14 @@ def cost(row):
     return SLOW_TESTS.index(row[8]) if row[8] in SLOW_TESTS else len(SLOW_TESTS)
 
 
+# rows that start together find nothing of one another in ccache. the first row of each test
+# (one the table does not waive, so that it is likely killed early) runs alone and fills it,
+# and the other rows of that test then recompile only the files their changed line touches
+def lead(group):
+    first = run_row(group[0])
+    return first, [pool.submit(run_row, row) for row in group[1:]]
+
+
 bad = 0
 killed = 0
 equivalent = 0
@@ -161,9 +169,18 @@ COPY_JOBS = min(2, jobs)
 with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
     proving = [row for row in rows if proved_equivalent(row)]
     proofs = [] if READ_PROOFS else [pool.submit(prove_row, row) for row in proving]
-    tests = [pool.submit(run_row, row) for row in sorted(rows, key=cost)]
+    groups = {}
+    for row in sorted(rows, key=cost):
+        groups.setdefault(row[8], []).append(row)
+    leaders = [pool.submit(lead, sorted(group, key=lambda row: bool(row[9])))
+               for group in groups.values()]
     done = {}
-    for future in tests:
+    followers = []
+    for future in leaders:
+        (row, outcome, seconds), rest = future.result()
+        done[row[0]] = (row, outcome, seconds)
+        followers += rest
+    for future in followers:
         row, outcome, seconds = future.result()
         done[row[0]] = (row, outcome, seconds)
     if READ_PROOFS:
