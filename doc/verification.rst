@@ -270,13 +270,12 @@ warm one is named, so the processor times compare better than the wall times.
      - 46 s processor, 134 s wall
      - 41 s processor, 56 s wall
    * - an engine mutant row after another engine row
-     - ``make JOBS=2 mutants MUTANT_ROWS="M22 M24"``
+     - ``COV=0 MUTANT_JOBS=2 dv/mutants/run.py M22 M24 M30``
      - 406 s processor (M22, first)
      - 247 s processor (M24, second)
 
 The top-level runs were started as ``make test-top`` starts them, without its
-two Python checks. The mutant rows ran through ``dv/mutants/run.py`` with the
-settings of ``make mutants``. Building the engine testbench without coverage
+two Python checks. Building the engine testbench without coverage
 (``make COV=0 build/engine/obj/Vgal_engine_tb``) took 454 and 485 s of
 processor time in two builds. Its 195 generated files are compiled in four
 groups, and the row M19 changed one of these files, so its copy recompiled
