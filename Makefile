@@ -17,8 +17,8 @@ JOBS ?= $(shell nproc)
 # side by side, so each unit build takes at most two jobs
 UNIT_JOBS ?= $(if $(filter 1,$(JOBS)),1,2)
 
-# generated C++ goes through ccache where the machine has it, so the mutant copies reuse the
-# objects of every file that their one changed line leaves alone
+# generated C++ goes through ccache where the machine has it, so a mutant copy reuses the
+# objects that its one changed line leaves alone
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache

@@ -22,8 +22,7 @@ WORK = pathlib.Path(os.environ.get("MUTANT_WORK", ROOT / "build" / "mutants")).r
 EQY_WORK = WORK.parent / "mutants-eqy"
 TIMEOUT = 1200
 
-# every copy compiles through the object cache of the tree, also when this runs outside make,
-# so the files that a row's one changed line leaves alone are compiled once
+# every copy compiles through the object cache of the tree, also when this runs outside make
 os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 SLOW_TESTS = ["test-engine", "test-dma", "test-enc", "test-host", "test-srch", "test-crc"]
 WAIVED_MAX = 2
@@ -153,7 +152,7 @@ def cost(row):
 
 # rows that start together find nothing of one another in ccache. the first row of each test
 # (one the table does not waive, so that it is likely killed early) runs alone and fills it,
-# and the other rows of that test then recompile only the files their changed line touches
+# and the other rows of that test then recompile only what their changed line touches
 def lead(group):
     first = run_row(group[0])
     return first, [pool.submit(run_row, row) for row in group[1:]]
