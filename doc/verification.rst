@@ -237,7 +237,8 @@ coverage and runs only that unit's test, which is stopped at its first
 failing line. The copies compile through the object cache of the tree
 (``build/ccache``). Rows that start together find nothing of one another in
 it, so the first row of each test runs alone, and the other rows of that test
-start when it has ended and recompile only the files that their line changes.
+start when it has ended and recompile only the groups of generated files that
+their line changes.
 The verdicts of the equivalence proofs are read once
 ``mutants-eqy`` has ended, which ``.ci/run`` marks with the file named in
 ``MUTANT_EQY_DONE``.
