@@ -21,6 +21,9 @@ HERE = pathlib.Path(__file__).parent
 WORK = pathlib.Path(os.environ.get("MUTANT_WORK", ROOT / "build" / "mutants")).resolve()
 EQY_WORK = WORK.parent / "mutants-eqy"
 TIMEOUT = 1200
+
+# every copy compiles through the object cache of the tree, also when this runs outside make
+os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
 SLOW_TESTS = ["test-engine", "test-dma", "test-enc", "test-host", "test-srch", "test-crc"]
 WAIVED_MAX = 2
 
@@ -122,19 +125,38 @@ def run_row(row):
     return row, "ERROR no test result (build failure, crash or time-out)", seconds
 
 
-# with MUTANT_EQY=read the verdicts of an earlier make mutants-eqy are read, not proved again
+# with MUTANT_EQY=read the verdicts of make mutants-eqy are read, not proved again. that run
+# may go on beside this one, in which case MUTANT_EQY_DONE names a file that appears when it ends
+READ_PROOFS = os.environ.get("MUTANT_EQY") == "read"
+PROOFS_DONE = os.environ.get("MUTANT_EQY_DONE")
+
+
 def prove_row(row):
     start = time.monotonic()
-    if os.environ.get("MUTANT_EQY") == "read":
+    if READ_PROOFS:
         reason = prove.verdict(row[0], EQY_WORK)
     else:
         reason = prove.prove(row, EQY_WORK, jobs=1)
     return row[0], reason, time.monotonic() - start
 
 
+def wait_for_proofs():
+    if PROOFS_DONE:
+        while not os.path.exists(PROOFS_DONE):
+            time.sleep(5)
+
+
 # proofs and the rows of the longest builds start first
 def cost(row):
     return SLOW_TESTS.index(row[8]) if row[8] in SLOW_TESTS else len(SLOW_TESTS)
+
+
+# rows that start together find nothing of one another in ccache. the first row of each test
+# (one the table does not waive, so that it is likely killed early) runs alone and fills it,
+# and the other rows of that test then recompile only what their changed line touches
+def lead(group):
+    first = run_row(group[0])
+    return first, [pool.submit(run_row, row) for row in group[1:]]
 
 
 bad = 0
@@ -145,18 +167,31 @@ jobs = int(os.environ.get("MUTANT_JOBS") or len(os.sched_getaffinity(0)))
 # rows run side by side, so each copy builds with at most two jobs
 COPY_JOBS = min(2, jobs)
 with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-    proofs = [pool.submit(prove_row, row) for row in rows if proved_equivalent(row)]
-    tests = [pool.submit(run_row, row) for row in sorted(rows, key=cost)]
+    proving = [row for row in rows if proved_equivalent(row)]
+    proofs = [] if READ_PROOFS else [pool.submit(prove_row, row) for row in proving]
+    groups = {}
+    for row in sorted(rows, key=cost):
+        groups.setdefault(row[8], []).append(row)
+    leaders = [pool.submit(lead, sorted(group, key=lambda row: bool(row[9])))
+               for group in groups.values()]
+    done = {}
+    followers = []
+    for future in leaders:
+        (row, outcome, seconds), rest = future.result()
+        done[row[0]] = (row, outcome, seconds)
+        followers += rest
+    for future in followers:
+        row, outcome, seconds = future.result()
+        done[row[0]] = (row, outcome, seconds)
+    if READ_PROOFS:
+        wait_for_proofs()
+        proofs = [pool.submit(prove_row, row) for row in proving]
     proved = {}
     for future in proofs:
         ident, reason, seconds = future.result()
         proved[ident] = reason
         print(f"EQY {ident} " + (f"NOT PROVED ({reason})" if reason else "PROVED")
               + f" ({seconds:.0f} s)", flush=True)
-    done = {}
-    for future in tests:
-        row, outcome, seconds = future.result()
-        done[row[0]] = (row, outcome, seconds)
     for row in rows:
         row, outcome, seconds = done[row[0]]
         ident, unit, path, number, kind, operator = row[:6]

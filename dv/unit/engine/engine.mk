@@ -24,26 +24,35 @@ $(ENGINE_BUILD)/obj/Vgal_engine_tb: $(ENGINE_DEPS)
 	$(VERILATOR) $(ENGINE_VFLAGS) --Mdir $(ENGINE_BUILD)/obj $(ENGINE_SOURCES) \
 	  > $(ENGINE_BUILD)/build.txt 2>&1 || { tail -40 $(ENGINE_BUILD)/build.txt; exit 1; }
 
+# the runs go side by side and each prints its lines in one write as it ends, so a mutant
+# copy is stopped at the first failing run without waiting for the rest
+ENGINE_RUN_JOBS ?= $(JOBS)
+
 test-engine: $(ENGINE_BUILD)/obj/Vgal_engine_tb
-	@status=0; \
-	for test in $(ENGINE_TESTS); do \
+	@for test in $(ENGINE_TESTS); do \
 	  for seed in $(ENGINE_SEEDS); do \
-	    out=$(ENGINE_BUILD)/$$test.$$seed.txt; \
-	    trace=$(ENGINE_BUILD)/trace.$$test.$$seed.txt; \
-	    rm -f $$trace; \
-	    GAL_MODEL_TRACE=$$trace timeout 600 $(ENGINE_BUILD)/obj/Vgal_engine_tb \
-	      +TEST=$$test +SEED=$$seed +TRACE=$$trace \
-	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
-	    rc=$$?; \
-	    grep "^ENGINE" $$out; \
-	    if [ $$rc -eq 0 ] && grep -q "^TEST engine_$$test PASS" $$out \
-	      && ! grep -q -E "Assertion failed|%Error" $$out; then \
-	      echo "TEST engine_$$test.$$seed PASS"; \
-	    else \
-	      echo "TEST engine_$$test.$$seed FAIL (exit $$rc, see $$out)"; \
-	      grep -m 5 -E "ERROR|Error|Assertion" $$out; \
-	      status=1; \
-	    fi; \
+	    echo "$$test $$seed"; \
 	  done; \
-	done; \
-	exit $$status
+	done | xargs -P $(ENGINE_RUN_JOBS) -L 1 sh -c ' \
+	  test=$$0; \
+	  seed=$$1; \
+	  out=$(ENGINE_BUILD)/$$test.$$seed.txt; \
+	  trace=$(ENGINE_BUILD)/trace.$$test.$$seed.txt; \
+	  rm -f $$trace; \
+	  GAL_MODEL_TRACE=$$trace timeout 600 $(ENGINE_BUILD)/obj/Vgal_engine_tb \
+	    +TEST=$$test +SEED=$$seed +TRACE=$$trace \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "^TEST engine_$$test PASS" $$out \
+	    && ! grep -q -E "Assertion failed|%Error" $$out; then \
+	    verdict="TEST engine_$$test.$$seed PASS"; \
+	    status=0; \
+	  else \
+	    verdict="TEST engine_$$test.$$seed FAIL (exit $$rc, see $$out)"; \
+	    status=1; \
+	  fi; \
+	  lines=$$(grep "^ENGINE" $$out; \
+	    echo "$$verdict"; \
+	    [ $$status -eq 0 ] || grep -m 5 -E "ERROR|Error|Assertion" $$out); \
+	  printf "%s\n" "$$lines"; \
+	  exit $$status'
