@@ -127,8 +127,8 @@ module gal_enc_out
   logic release_open;
   logic release_event;
 
-  // row table: y position of the first cell of each row of the triangle
-  logic [Groups-1:0][Lanes-1:0][PosW-1:0] row_pos_q;
+  // row table: y position of the first cell of rows 0 to 31, by slot
+  logic [Lanes-1:0][PosW-1:0] row_pos_q;
   logic [EncRowW-1:0] table_row_q;
   logic [EW-1:0] table_start_q;
   logic [EW-1:0] table_step_q;
@@ -172,13 +172,20 @@ module gal_enc_out
   logic [1:0] table_live;
 
   logic [Lanes-1:0][GroupW-1:0] slot_group;
+  logic [BankAddrW-1:0] group_step_base;
+  logic [Lanes-1:0][BankAddrW-1:0] group_step;
+  logic [Lanes-1:0][BankAddrW-1:0] group_offset;
   logic [Lanes-1:0][PosW-1:0] near_pos;
   logic [Lanes-1:0][PosW-1:0] far_pos;
   logic [EncNMax-1:0] read_source;
   logic [EncNMax-1:0] interleaved;
   logic [Banks-1:0][BankBits-1:0] bank_bits;
-  logic [Banks-1:0][BankBits-1:0] bank_rot;
-  logic [Banks-1:0][BankBits-1:0] bank_step;
+  logic [Lanes-1:0][BankAddrW-1:0] near_addr;
+  logic [Lanes-1:0][BankAddrW-1:0] far_addr;
+  logic [Lanes-1:0][BankAddrW-1:0] near_addr_step;
+  logic [Lanes-1:0][BankAddrW-1:0] far_addr_step;
+  logic [Lanes-1:0][LaneW-1:0] lane_near_reader;
+  logic [Lanes-1:0][LaneW-1:0] lane_far_reader;
   logic [Lanes-1:0] slot_near_bit;
   logic [Lanes-1:0] slot_far_bit;
   logic [Lanes-1:0] row_near_bit;
@@ -208,6 +215,7 @@ module gal_enc_out
   logic s3_seg_end;
   logic s3_job_end;
   logic s3_pad;
+  logic [BankW-1:0] s3_turn;
   logic [LaneW-1:0] s3_row;
   logic [LaneW:0] s3_first;
   logic [CountW-1:0] s3_count;
@@ -529,13 +537,11 @@ module gal_enc_out
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == OUT_TABLE) begin
+    if ((state_q == OUT_TABLE) && (table_group[0] == '0)) begin
       for (int h = 0; h < 2; h++) begin
-        row_pos_q[table_group[h]][table_slot[h]] <= table_pos[h];
-        if (table_group[h] == '0) begin
-          lane_slot_q[table_lane[h]] <= table_slot[h];
-          slot_lane_q[table_slot[h]] <= table_lane[h];
-        end
+        row_pos_q[table_slot[h]]   <= table_pos[h];
+        lane_slot_q[table_lane[h]] <= table_slot[h];
+        slot_lane_q[table_slot[h]] <= table_lane[h];
       end
     end
   end
@@ -569,11 +575,19 @@ module gal_enc_out
   end
 
   // stage 2: slot positions in this column (row of the slot's residue) and in the next (row 0 to 31)
+  // Row r + 32g starts g (2T - 2r - 31) bank words after row r, modulo 1,024 positions, so only
+  // rows 0 to 31 are stored.
+  assign group_step_base = BankAddrW'({job_q.rows, 1'b0} - (EncRowW + 1)'(31));
+
   always_comb begin
     for (int k = 0; k < Lanes; k++) begin
       slot_group[k] = s1_cmd.row[EncRowW-2:LaneW] + GroupW'(slot_lane_q[k] < s1_cmd.row[LaneW-1:0]);
-      near_pos[k] = (row_pos_q[slot_group[k]][k] + PosW'(s1_cmd.col)) & pos_mask;
-      far_pos[k] = (row_pos_q[0][k] + PosW'(s1_cmd.col) + PosW'(1)) & pos_mask;
+      group_step[k] = group_step_base - BankAddrW'({slot_lane_q[k], 1'b0});
+      group_offset[k] = (slot_group[k][0] ? group_step[k] : '0)
+          + (slot_group[k][1] ? (group_step[k] << 1) : '0);
+      near_pos[k] = (row_pos_q[k] + PosW'(s1_cmd.col) + PosW'({group_offset[k], BankW'(0)}))
+          & pos_mask;
+      far_pos[k] = (row_pos_q[k] + PosW'(s1_cmd.col) + PosW'(1)) & pos_mask;
     end
   end
 
@@ -594,8 +608,10 @@ module gal_enc_out
     end
   end
 
-  // stage 3: codeword read through the sub-block interleaver of the job's code size, with the
-  // banks of y (position mod 16) turned by the column so that slot k reads bank k/2 and k/2+1
+  // stage 3: codeword read through the sub-block interleaver of the job's code size
+  // Reader p always reads bank p/2 of y (position mod 16). Column c moves slot k to bank k/2 + c,
+  // so the slot addresses are turned by 2c on the way to the readers, and by 2c + 2 for the next
+  // column.
   assign read_source = codeword[s2_buffer];
 
   always_comb begin
@@ -612,18 +628,23 @@ module gal_enc_out
         bank_bits[b][u] = interleaved[u*Banks+b];
       end
     end
-    bank_rot = bank_bits;
+    near_addr = s2_near;
+    for (int p = 0; p < Lanes; p++) begin
+      far_addr[p] = s2_far[(p+Lanes-2)%Lanes];
+    end
     for (int s = 0; s < BankW; s++) begin
-      bank_step = bank_rot;
-      for (int b = 0; b < Banks; b++) begin
+      near_addr_step = near_addr;
+      far_addr_step  = far_addr;
+      for (int p = 0; p < Lanes; p++) begin
         if (s2_turn[s]) begin
-          bank_rot[b] = bank_step[(b+(1<<s))%Banks];
+          near_addr[p] = near_addr_step[(p+Lanes-(2<<s))%Lanes];
+          far_addr[p]  = far_addr_step[(p+Lanes-(2<<s))%Lanes];
         end
       end
     end
-    for (int k = 0; k < Lanes; k++) begin
-      slot_near_bit[k] = bank_rot[k/2][s2_near[k]];
-      slot_far_bit[k]  = bank_rot[(k/2+1)%Banks][s2_far[k]];
+    for (int p = 0; p < Lanes; p++) begin
+      slot_near_bit[p] = bank_bits[p/2][near_addr[p]];
+      slot_far_bit[p]  = bank_bits[p/2][far_addr[p]];
     end
   end
 
@@ -633,6 +654,7 @@ module gal_enc_out
       s3_seg_end <= s2_seg_end;
       s3_job_end <= s2_job_end;
       s3_pad <= s2_pad;
+      s3_turn <= s2_turn;
       s3_row <= s2_row;
       s3_first <= s2_first;
       s3_count <= s2_count;
@@ -644,8 +666,10 @@ module gal_enc_out
   // stage 4: back to row lanes, then both columns into output order
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      row_near_bit[l] = s3_near[lane_slot_q[l]];
-      row_far_bit[l]  = s3_far[lane_slot_q[l]];
+      lane_near_reader[l] = lane_slot_q[l] + LaneW'({s3_turn, 1'b0});
+      lane_far_reader[l] = lane_near_reader[l] + LaneW'(2);
+      row_near_bit[l] = s3_near[lane_near_reader[l]];
+      row_far_bit[l] = s3_far[lane_far_reader[l]];
     end
     near_rot = row_near_bit;
     for (int s = 0; s < LaneW; s++) begin
