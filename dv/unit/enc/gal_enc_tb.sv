@@ -37,7 +37,8 @@ module gal_enc_tb;
     ABORT_AT_MASK,
     ABORT_AT_WRITE,
     ABORT_AT_TAIL,
-    ABORT_AT_FLUSH
+    ABORT_AT_FLUSH,
+    ABORT_AT_PAD
   } abort_point_e;
 
   typedef struct {
@@ -78,6 +79,7 @@ module gal_enc_tb;
   logic host_enc_done_ready = 1'b0;
   gal_job_done_t enc_host_done;
   logic [RingCount-1:0] host_enc_abort = '0;
+  logic [RingCount-1:0] pad_abort = '0;
   logic enc_dma_rd_req_valid;
   logic dma_enc_rd_req_ready = 1'b0;
   gal_dma_req_t enc_dma_rd_req;
@@ -145,6 +147,10 @@ module gal_enc_tb;
   int flush_abort_taken[RingCount];
   int mask_abort_calls[RingCount];
   int mask_abort_taken[RingCount];
+  int pad_abort_calls[RingCount];
+  int pad_abort_taken[RingCount];
+  bit pad_abort_hit[int];
+  bit wr_strobed[longint];
   int job_count = 0;
   int done_count = 0;
 
@@ -162,7 +168,10 @@ module gal_enc_tb;
   // the host's request drops with the reset
   assign host_enc_job_valid = job_valid_q && rst_n;
 
-  gal_enc u_dut (.*);
+  gal_enc u_dut (
+      .*,
+      .host_enc_abort(host_enc_abort | pad_abort)
+  );
 
   function automatic bit chance(int pct);
     return ($urandom % 100) < pct;
@@ -315,11 +324,13 @@ module gal_enc_tb;
         if (job_valid && jobs[presented].ring == r) live = 1'b1;
         if (rd_abort_calls[r] != rd_abort_taken[r] || wr_abort_calls[r] != wr_abort_taken[r]
             || flush_abort_calls[r] != flush_abort_taken[r]
-            || mask_abort_calls[r] != mask_abort_taken[r]) begin
+            || mask_abort_calls[r] != mask_abort_taken[r]
+            || pad_abort_calls[r] != pad_abort_taken[r]) begin
           rd_abort_taken[r] = rd_abort_calls[r];
           wr_abort_taken[r] = wr_abort_calls[r];
           flush_abort_taken[r] = flush_abort_calls[r];
           mask_abort_taken[r] = mask_abort_calls[r];
+          pad_abort_taken[r] = pad_abort_calls[r];
           abort[r] = 1'b1;
         end else if (!live) begin
           abort[r] = 1'b0;
@@ -371,6 +382,41 @@ module gal_enc_tb;
         errors++;
       end
     end
+    // the beats queued before an abort in the pad state are whole and match the model, the rest
+    // carry no enabled byte
+    if (job.abort_at == ABORT_AT_PAD) begin
+      bit ended;
+      int whole;
+      if (!pad_abort_hit.exists(id)) begin
+        $display("ERROR job %0d case %s: the abort never met the output stage in its pad state",
+                 id, item.name);
+        errors++;
+      end
+      ended = 1'b0;
+      whole = 0;
+      wrong = 0;
+      for (int b = 0; b < (item.e_uci + 127) / 128; b++) begin
+        int strobes;
+        strobes = 0;
+        for (int i = 0; i < 16; i++) strobes += int'(wr_strobed.exists(job.dst + 16 * b + i));
+        if (strobes == 16 && !ended) begin
+          whole++;
+          for (int i = 128 * b; i < 128 * b + 128; i++) begin
+            if (mem[job.dst+i/8][i%8] !== ((i < item.e_uci) ? item.out[i] : 1'b0)) wrong++;
+          end
+        end else if (strobes == 0) begin
+          ended = 1'b1;
+        end else begin
+          wrong++;
+        end
+      end
+      if (wrong != 0) begin
+        $display(
+            "ERROR job %0d case %s: %0d wrong bits or partly enabled beats in the %0d beats written before an abort in the pad state",
+            id, item.name, wrong, whole);
+        errors++;
+      end
+    end
     if (!job.check_data) return;
     bytes = (item.e_uci + 7) / 8;
     beats = (item.e_uci + 127) / 128;
@@ -407,6 +453,26 @@ module gal_enc_tb;
         ) && jobs[job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)]].abort_at == ABORT_AT_FLUSH &&
             !host_enc_abort[jobs[job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)]].ring]) begin
       flush_abort_calls[jobs[job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)]].ring]++;
+    end
+  end
+
+  // White-box trigger: the output stage holds the job's pad bit. The abort is raised in the
+  // same cycle, since the pad state can last a single cycle, and the host then keeps it.
+  always @(negedge clk) begin
+    pad_abort = '0;
+    if (rst_n && u_dut.u_out.state_q.name() == "OUT_PAD" && job_of_dst.exists(
+            longint'(u_dut.u_out.job_q.dst_addr)
+        ) && jobs[job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)]].abort_at == ABORT_AT_PAD) begin
+      pad_abort[jobs[job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)]].ring] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && pad_abort != '0) begin
+      int id;
+      id = job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)];
+      pad_abort_hit[id] = 1'b1;
+      if (!host_enc_abort[jobs[id].ring]) pad_abort_calls[jobs[id].ring]++;
     end
   end
 
@@ -502,7 +568,10 @@ module gal_enc_tb;
         longint base;
         base = wr_pending[0].addr + 16 * wr_index;
         for (int i = 0; i < 16; i++) begin
-          if (enc_dma_wr_beat.strb[i]) mem[base+i] = enc_dma_wr_beat.data[8*i+:8];
+          if (enc_dma_wr_beat.strb[i]) begin
+            mem[base+i] = enc_dma_wr_beat.data[8*i+:8];
+            wr_strobed[base+i] = 1'b1;
+          end
         end
         if (wr_index == 0 && job_of_dst.exists(wr_pending[0].addr)) begin
           first_wr_cycle[job_of_dst[wr_pending[0].addr]] = cycle;
@@ -820,6 +889,23 @@ module gal_enc_tb;
       if (i < 6) add_job(chosen[i], 2, STATUS_ABORTED, ABORT_AT_FLUSH, 1'b0, 1'b0);
     end
     wait_idle("enc_abort");
+    // aborts while the pad bit of a two-segment job with an odd E_UCI waits, with a free and a
+    // slow write stream, each followed by a clean job on the same ring
+    count = 0;
+    foreach (cases[i]) begin
+      if (cases[i].segs == 2 && cases[i].e_uci % 2 == 1 && count < 6) begin
+        wr_beat_pct = (count % 2 == 0) ? 100 : 15;
+        add_job(i, count % RingCount, STATUS_ABORTED, ABORT_AT_PAD, 1'b0, 1'b0);
+        wait_idle("enc_abort");
+        add_job(i, count % RingCount, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
+        wait_idle("enc_abort");
+        count++;
+      end
+    end
+    if (count < 4) begin
+      $display("ERROR enc_abort: only %0d two-segment cases with an odd E_UCI", count);
+      errors++;
+    end
     // aborts while a segment is assembled, with the output side busy or idle
     set_knobs(100, 10, 4);
     add_job(chosen[0], 1, STATUS_ABORTED, ABORT_AT_MASK, 1'b0, 1'b0);
