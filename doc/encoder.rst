@@ -227,12 +227,16 @@ into the other buffer while the first is being output.
 Output
 ~~~~~~
 
-The output side holds, for every row r of the triangle, the position in y of
-the row's first cell, (R(r) + o) mod N, where o = N - E in puncturing mode
+The output side holds, for rows 0 to 31 of the triangle, the position in y
+of the row's first cell, (R(r) + o) mod N, where o = N - E in puncturing mode
 and 0 otherwise. This folds bit selection into the position, and cell (r, c)
 is read at y position (R(r) + o + c) mod N. The table is built two rows per
-cycle when the job is handed over. The same pass finds the last filled row
-and its number of cells, from which the length of every column follows.
+cycle when the job is handed over. The same pass runs over every row of the
+triangle to find the last filled row and its number of cells, from which the
+length of every column follows. Later rows are not stored, because row r +
+32g starts g (32T - 32r - 496) positions after row r, modulo 1,024. The
+distance is a multiple of 16, so it is added to the stored position of row r
+as a bank address step.
 
 Each cycle takes the rest of the current column, up to 32 cells, and when
 that ends the column, up to 32 cells from the top of the next column. A cycle
@@ -242,14 +246,18 @@ come from 32 row lanes. Row lane l serves the rows of residue l mod 32 in the
 current column and row l in the next one.
 
 The codeword is read through 16 banks of y, bank b holding the positions
-equal to b mod 16. Every row of residue l mod 32 starts on the same position
-mod 16, and rows 0 to 31 start on each residue mod 16 exactly twice, so each
-row lane is given one of the two slots of its bank when the table is built.
-The banks are rotated by the column number modulo 16, so slot k always
-reads bank floor(k / 2) for the current column and the next bank for the
-following column. Each slot read selects 1 of 64 bits instead of 1 of 1,024. The
-sub-block interleaver is applied once in front of the banks as a fixed
-permutation for each code size.
+equal to b mod 16, by 64 readers of one bit each. Reader p always reads bank
+floor(p / 2), 32 readers for the current column and 32 for the next. Every
+row of residue l mod 32 starts on the same position mod 16, and rows 0 to 31
+start on each residue mod 16 exactly twice, so each row lane is given one of
+the two slots of its bank when the table is built. In column c slot k falls
+in bank floor(k / 2) + c modulo 16, so the slot addresses are rotated by 2c
+positions on their way to the current column's readers and by 2c + 2 to the
+next column's readers. The same rotation is added to the slot number when
+the bits are returned to row lanes. Each read selects 1 of 64 bits, and only
+the 6-bit addresses are rotated, not the codeword bits. The sub-block
+interleaver is applied once in front of the banks as a fixed permutation for
+each code size.
 
 The bits are returned to row lanes, rotated into output order and appended to
 16-byte beats for the write. Output of a job starts when its first segment is
@@ -289,6 +297,15 @@ An aborted job still takes every payload beat of its read and every mask
 beat of its requests, and a transform already started completes before the
 buffers are released. An abort seen before the write response decides the
 status, also when the last beat has been written.
+
+The front end passes segment events to the output stage through a queue of
+four, and it cannot find the queue full. Events due at once belong to at most
+three jobs, the one being output and the two in the job queue. A transformed
+segment holds one of the two codeword buffers until it has been output, and a
+job whose second segment fails was aborted on its ring, whose abort stays set
+until the job is done. The output stage therefore takes the events of such a
+job within five cycles of taking the job, while the next job's first event
+comes six cycles or more after it enters the job queue.
 
 Measured results
 ~~~~~~~~~~~~~~~~
