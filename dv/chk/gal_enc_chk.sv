@@ -263,6 +263,12 @@ module gal_enc_chk
       cons_enc_mask.last == (int'(mask_beat_q) + 1 == mask_beats[0]))
   else $error("%m: mask last flag does not match N");
 
+  // the encoder keeps the parity-check masks of the first four beats only
+  mask_pc_in_first_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_take && (mask_beat_q >= CountW'(4)) |-> (cons_enc_mask.pc == '0))
+  else $error("%m: parity-check bit in mask beat %0d", mask_beat_q);
+
   // the masks are requested with the payload read, not after it
   mask_request_with_read :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(

@@ -9,7 +9,9 @@ module gal_enc_asm
     localparam int unsigned HaveW = $clog2(WinW + 1),
     localparam int unsigned PartW = EncSegBeatW + 1,
     localparam int unsigned CrcW = 11,
-    localparam int unsigned PcRegW = 5
+    localparam int unsigned PcRegW = 5,
+    localparam int unsigned PcChunks = 4,
+    localparam int unsigned PcChunkW = $clog2(PcChunks)
 ) (
     input logic clk,
     input logic rst_n,
@@ -83,6 +85,8 @@ module gal_enc_asm
   logic mask_beat_last_q;
   logic [Lanes-1:0] mask_frozen;
   logic [Lanes-1:0] mask_pc;
+  logic [Lanes-1:0] pc_stored;
+  logic pc_live_q;
 
   logic [Lanes-1:0] lane_info;
   logic [Lanes-1:0] lane_data;
@@ -163,17 +167,34 @@ module gal_enc_asm
   end
 
   gal_ram_1r1w #(
-      .Width(2 * Lanes),
+      .Width(Lanes),
       .Depth(EncChunks)
-  ) u_mask_store (
+  ) u_frozen_store (
       .clk    (clk),
       .wr_en  (mask_write),
       .wr_addr(mask_fill_q[EncChunkW-1:0]),
-      .wr_data({cons_enc_mask.frozen, cons_enc_mask.pc}),
+      .wr_data(cons_enc_mask.frozen),
       .rd_en  (mask_issue),
       .rd_addr(mask_index_q),
-      .rd_data({mask_frozen, mask_pc})
+      .rd_data(mask_frozen)
   );
+
+  // Parity-check bits come only with A below 20, where K is at most 25 and N at most 256, so
+  // only the first four beats keep their parity-check masks.
+  gal_ram_1r1w #(
+      .Width(Lanes),
+      .Depth(PcChunks)
+  ) u_pc_store (
+      .clk    (clk),
+      .wr_en  (mask_write && (mask_fill_q < (EncChunkW + 1)'(PcChunks))),
+      .wr_addr(mask_fill_q[PcChunkW-1:0]),
+      .wr_data(cons_enc_mask.pc),
+      .rd_en  (mask_issue),
+      .rd_addr(mask_index_q[PcChunkW-1:0]),
+      .rd_data(pc_stored)
+  );
+
+  assign mask_pc = pc_live_q ? pc_stored : '0;
 
   assign idle = (state_q == ASM_IDLE);
 
@@ -274,6 +295,7 @@ module gal_enc_asm
     if (!rst_n) begin
       a1_valid <= 1'b0;
       mask_valid_q <= 1'b0;
+      pc_live_q <= 1'b0;
       mask_index_q <= '0;
       mask_all_q <= 1'b0;
       mask_beat_index_q <= '0;
@@ -284,6 +306,7 @@ module gal_enc_asm
       end
       if (mask_issue) begin
         mask_valid_q <= 1'b1;
+        pc_live_q <= (mask_index_q < EncChunkW'(PcChunks));
       end else if (mask_take) begin
         mask_valid_q <= 1'b0;
       end
