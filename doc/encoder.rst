@@ -208,9 +208,11 @@ Implementation
 the code parameters in four cycles. It then issues the payload read of
 ceil(A / 128) beats and, in the same cycle, one request to ``gal_cons`` for
 the frozen and parity-check masks. Both segments of a job share one code, so
-one request serves the job. The mask beats are stored as they arrive (16
-beats of 64 frozen and 64 parity-check bits), which keeps the construction
-service free for schedule building while the payload is still being read.
+one request serves the job. The mask beats are stored as they arrive, which
+keeps the construction service free for schedule building while the payload
+is still being read. The store holds 16 beats of 64 frozen bits and the
+parity-check bits of the first four beats only, because parity-check bits
+occur only for A below 20, where K is at most 25 and N at most 256.
 Both segment CRCs are computed while the beats stream in, 128 bits per cycle.
 Each segment's bits are realigned so that the segment ends on a beat boundary.
 Leading zeros do not change a CRC that starts at zero, so the filler bit and

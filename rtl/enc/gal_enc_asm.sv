@@ -94,7 +94,6 @@ module gal_enc_asm
   logic [Groups-1:0][3:0] group_count;
   logic [Groups:0][LaneW:0] group_base;
   logic [LaneW:0] group_sum;
-  logic [Lanes-1:0][LaneW-1:0] lane_prefix;
 
   logic a1_valid;
   logic a1_ready;
@@ -108,12 +107,14 @@ module gal_enc_asm
   logic a2_valid;
   logic [Lanes-1:0] a2_data;
   logic [Lanes-1:0] a2_pc;
-  logic [Lanes-1:0][LaneW-1:0] a2_prefix;
+  logic [Groups-1:0][LaneW-1:0] a2_base;
+  logic [Lanes-1:0][2:0] a2_in_group;
   logic [LaneW:0] a2_take;
   logic [EncChunkW-1:0] a2_index;
   logic a2_last;
 
   logic b_fire;
+  logic [Groups-1:0][GroupLanes-1:0] group_bits;
   logic b_valid;
   logic [Lanes-1:0] b_data_u;
   logic [Lanes-1:0] b_pc;
@@ -348,7 +349,7 @@ module gal_enc_asm
     end
   end
 
-  // stage a2: lane prefix counts
+  // stage a2: group bases
   assign a1_ready = !a2_valid || b_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -367,15 +368,15 @@ module gal_enc_asm
         group_sum = group_sum + (LaneW + 1)'(a1_group_total[g]);
       end
     end
-    for (int l = 0; l < Lanes; l++) begin
-      lane_prefix[l] = LaneW'(group_base[l/GroupLanes] + (LaneW + 1)'(a1_in_group[l]));
-    end
   end
 
   always_ff @(posedge clk) begin
     if (a1_ready && a1_valid) begin
-      a2_prefix <= lane_prefix;
-      a2_take  <= group_base[Groups];
+      for (int g = 0; g < Groups; g++) begin
+        a2_base[g] <= LaneW'(group_base[g]);
+      end
+      a2_in_group <= a1_in_group;
+      a2_take <= group_base[Groups];
       a2_data  <= a1_data;
       a2_pc    <= a1_pc;
       a2_index <= a1_index;
@@ -383,8 +384,14 @@ module gal_enc_asm
     end
   end
 
-  // stage b: deposit the next bits of c on the data lanes
+  // stage b: deposit the next bits of c on the data lanes, each group from its own 8-bit slice
   assign b_fire = a2_valid && (state_q == ASM_RUN) && ((have_q >= HaveW'(a2_take)) || !src_left);
+
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      group_bits[g] = GroupLanes'(win_q >> a2_base[g]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -397,7 +404,7 @@ module gal_enc_asm
   always_ff @(posedge clk) begin
     if (b_fire) begin
       for (int l = 0; l < Lanes; l++) begin
-        b_data_u[l] <= a2_data[l] && win_q[{2'b0, a2_prefix[l]}];
+        b_data_u[l] <= a2_data[l] && group_bits[l/GroupLanes][a2_in_group[l]];
       end
       b_pc <= a2_pc;
       b_index <= a2_index;
