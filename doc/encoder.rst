@@ -314,7 +314,10 @@ Measured results
 
 The unit test (``make test-enc``) runs every case once with random stalls on
 all streams, two-segment N = 1,024 jobs back to back, slow codeword writes,
-aborts, read and write errors and a reset under traffic. It measures the
+aborts (among them aborts in the cycle the pad bit is due), read and write
+errors, a full segment-event queue and a reset under traffic. With the
+construction stand-in, the segment-event queue holds four events at its
+fullest, and with ``gal_cons`` three. It measures the
 cycles from the handshake of the last payload beat to that of the last
 codeword beat for single-segment N = 1,024 jobs with no stall on any stream.
 For the longest of these jobs it also measures the coded bits written after

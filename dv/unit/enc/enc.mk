@@ -39,8 +39,8 @@ test-enc: $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb $(ENC_CASES
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
 	  rc=$$?; \
 	  grep -E "^enc (latency|rate)" $$out | sed "s/^/$$variant seed $$seed: /"; \
-	  for test in enc_grid enc_two_seg enc_wr_backpressure enc_abort enc_read_err enc_write_err enc_reset \
-	      enc_latency enc_rate; do \
+	  for test in enc_grid enc_two_seg enc_wr_backpressure enc_abort enc_evt_full enc_read_err \
+	      enc_write_err enc_reset enc_latency enc_rate; do \
 	    if [ $$rc -eq 0 ] && grep -q "^TEST $$test PASS" $$out && grep -q "^TEST enc PASS" $$out \
 	      && ! grep -q -E "Assertion failed|%Error" $$out; then \
 	      echo "TEST $$test.$$variant.$$seed PASS"; \

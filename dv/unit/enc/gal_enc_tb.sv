@@ -114,6 +114,7 @@ module gal_enc_tb;
   int mask_pct = 100;
   int cons_latency_max = 0;
   bit cons_model_latency = 1'b0;
+  bit rsp_hold = 1'b0;
 
   int seed = 1;
   int grid_pct = 70;
@@ -153,6 +154,7 @@ module gal_enc_tb;
   bit wr_strobed[longint];
   int job_count = 0;
   int done_count = 0;
+  int evt_peak = 0;
 
   dma_req_t rd_pending[$];
   int rd_index = 0;
@@ -476,6 +478,11 @@ module gal_enc_tb;
     end
   end
 
+  // white-box monitor: events waiting between the front end and the output stage
+  always @(posedge clk) begin
+    if (rst_n && int'(u_dut.unused_evt_count) > evt_peak) evt_peak = int'(u_dut.unused_evt_count);
+  end
+
   // white-box trigger: the first mask beat taken for the job in the front end
   always @(posedge clk) begin
     if (rst_n && cons_enc_mask_valid && enc_cons_mask_ready && job_of_dst.exists(
@@ -602,7 +609,8 @@ module gal_enc_tb;
       if (dma_enc_wr_rsp_valid && enc_dma_wr_rsp_ready) begin
         void'(rsp_q.pop_front());
         dma_enc_wr_rsp_valid <= 1'b0;
-      end else if (!dma_enc_wr_rsp_valid && rsp_q.size() != 0 && rsp_q[0].due <= cycle) begin
+      end else if (!dma_enc_wr_rsp_valid && rsp_q.size() != 0 && rsp_q[0].due <= cycle
+                   && !rsp_hold) begin
         dma_enc_wr_rsp_valid <= 1'b1;
         dma_enc_wr_rsp_err   <= rsp_q[0].err;
       end
@@ -915,6 +923,47 @@ module gal_enc_tb;
     add_job(chosen[1], 2, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
     wait_idle("enc_abort");
     report("enc_abort", errors_at_start, job_count - phase_first);
+
+    // The segment-event queue filled to its four events: a job's write response is held while
+    // a two-segment job and a failing job queue their events, and a second failing job adds
+    // its own while the output stage builds the two-segment job's row table.
+    errors_at_start = errors;
+    phase_first = job_count;
+    set_knobs(100, 0, 0);
+    begin
+      int long_case;
+      int short_case;
+      longint start;
+      long_case  = -1;
+      short_case = -1;
+      foreach (cases[i]) begin
+        if (big_double(i) && (long_case < 0 || cases[i].e_uci > cases[long_case].e_uci))
+          long_case = i;
+        if (cases[i].segs == 1 && (short_case < 0 || cases[i].a < cases[short_case].a))
+          short_case = i;
+      end
+      evt_peak = 0;
+      rsp_hold = 1'b1;
+      add_job(chosen[1], 0, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
+      add_job(long_case, 1, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
+      add_job(short_case, 2, STATUS_BUS_ERR, ABORT_NONE, 1'b1, 1'b0);
+      add_job(short_case, 3, STATUS_BUS_ERR, ABORT_NONE, 1'b1, 1'b0);
+      start = cycle;
+      while (u_dut.unused_evt_count != 3'd3 && cycle - start < 20_000) @(posedge clk);
+      repeat (20) @(posedge clk);
+      rsp_hold = 1'b0;
+      wait_idle("enc_evt_full");
+      $display("enc event queue: %0d of 4 events waiting at most", evt_peak);
+      // gal_cons answers the last job's mask request too late for its event to meet the others
+`ifndef ENC_TB_REAL_CONS
+      if (evt_peak != 4) begin
+        $display("ERROR enc_evt_full: the segment-event queue held at most %0d events, not 4",
+                 evt_peak);
+        errors++;
+      end
+`endif
+    end
+    report("enc_evt_full", errors_at_start, job_count - phase_first);
 
     // payload read error, then a clean job
     errors_at_start = errors;
