@@ -165,7 +165,7 @@ module gal_enc_out
   logic [Lanes-1:0][LaneW-1:0] slot_lane_q;
   logic [Lanes-1:0][LaneW-1:0] lane_slot_q;
   logic [Banks-1:0] bank_taken_q;
-  logic [1:0][GroupW-1:0] table_group;
+  logic [GroupW-1:0] table_group;
   logic [1:0][LaneW-1:0] table_lane;
   logic [1:0][PosW-1:0] table_pos;
   logic [1:0][LaneW-1:0] table_slot;
@@ -506,13 +506,13 @@ module gal_enc_out
   assign table_next = table_start_q + table_step_q;
 
   always_comb begin
+    table_group = table_row_q[EncRowW-2:LaneW];
     for (int h = 0; h < 2; h++) begin
-      table_group[h] = table_row_q[EncRowW-2:LaneW];
-      table_lane[h]  = {table_row_q[LaneW-1:1], 1'(h)};
-      table_pos[h]   = (PosW'((h == 0) ? table_start_q : table_next) + pos_offset) & pos_mask;
-      table_live[h]  = (EncRowW'({table_row_q[EncRowW-1:1], 1'(h)}) < job_q.rows);
+      table_lane[h] = {table_row_q[LaneW-1:1], 1'(h)};
+      table_pos[h]  = (PosW'((h == 0) ? table_start_q : table_next) + pos_offset) & pos_mask;
+      table_live[h] = (EncRowW'({table_row_q[EncRowW-1:1], 1'(h)}) < job_q.rows);
     end
-    if (table_group[0] == '0) begin
+    if (table_group == '0) begin
       table_slot[0] = {table_pos[0][BankW-1:0], bank_taken_q[table_pos[0][BankW-1:0]]};
       table_slot[1] = {
         table_pos[1][BankW-1:0],
@@ -530,14 +530,14 @@ module gal_enc_out
       bank_taken_q <= '0;
     end else if (state_q == OUT_IDLE) begin
       bank_taken_q <= '0;
-    end else if ((state_q == OUT_TABLE) && (table_group[0] == '0)) begin
+    end else if ((state_q == OUT_TABLE) && (table_group == '0)) begin
       bank_taken_q[table_pos[0][BankW-1:0]] <= 1'b1;
       bank_taken_q[table_pos[1][BankW-1:0]] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((state_q == OUT_TABLE) && (table_group[0] == '0)) begin
+    if ((state_q == OUT_TABLE) && (table_group == '0)) begin
       for (int h = 0; h < 2; h++) begin
         row_pos_q[table_slot[h]]   <= table_pos[h];
         lane_slot_q[table_lane[h]] <= table_slot[h];
