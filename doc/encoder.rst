@@ -301,13 +301,14 @@ buffers are released. An abort seen before the write response decides the
 status, also when the last beat has been written.
 
 The front end passes segment events to the output stage through a queue of
-four, and it cannot find the queue full. Events due at once belong to at most
-three jobs, the one being output and the two in the job queue. A transformed
-segment holds one of the two codeword buffers until it has been output, and a
-job whose second segment fails was aborted on its ring, whose abort stays set
-until the job is done. The output stage therefore takes the events of such a
-job within five cycles of taking the job, while the next job's first event
-comes six cycles or more after it enters the job queue.
+four events. Four is the most that can be due at once, so the front end does
+not wait on the queue. The events due belong to at most three jobs, the one
+being output and the two in the job queue. A transformed segment holds one of
+the two codeword buffers until it has been output, and a job whose second
+segment fails was aborted on its ring, whose abort stays set until the job is
+done. The output stage therefore takes the events of such a job within five
+cycles of taking the job, while the next job's first event comes six cycles
+or more after that job enters the job queue.
 
 Measured results
 ~~~~~~~~~~~~~~~~
