@@ -208,9 +208,11 @@ Implementation
 the code parameters in four cycles. It then issues the payload read of
 ceil(A / 128) beats and, in the same cycle, one request to ``gal_cons`` for
 the frozen and parity-check masks. Both segments of a job share one code, so
-one request serves the job. The mask beats are stored as they arrive (16
-beats of 64 frozen and 64 parity-check bits), which keeps the construction
-service free for schedule building while the payload is still being read.
+one request serves the job. The mask beats are stored as they arrive, which
+keeps the construction service free for schedule building while the payload
+is still being read. The store holds 16 beats of 64 frozen bits and the
+parity-check bits of the first four beats only, because parity-check bits
+occur only for A below 20, where K is at most 25 and N at most 256.
 Both segment CRCs are computed while the beats stream in, 128 bits per cycle.
 Each segment's bits are realigned so that the segment ends on a beat boundary.
 Leading zeros do not change a CRC that starts at zero, so the filler bit and
@@ -227,12 +229,16 @@ into the other buffer while the first is being output.
 Output
 ~~~~~~
 
-The output side holds, for every row r of the triangle, the position in y of
-the row's first cell, (R(r) + o) mod N, where o = N - E in puncturing mode
+The output side holds, for rows 0 to 31 of the triangle, the position in y
+of the row's first cell, (R(r) + o) mod N, where o = N - E in puncturing mode
 and 0 otherwise. This folds bit selection into the position, and cell (r, c)
 is read at y position (R(r) + o + c) mod N. The table is built two rows per
-cycle when the job is handed over. The same pass finds the last filled row
-and its number of cells, from which the length of every column follows.
+cycle when the job is handed over. The same pass runs over every row of the
+triangle to find the last filled row and its number of cells, from which the
+length of every column follows. Later rows are not stored, because row r +
+32g starts g (32T - 32r - 496) positions after row r, modulo 1,024. The
+distance is a multiple of 16, so it is added to the stored position of row r
+as a bank address step.
 
 Each cycle takes the rest of the current column, up to 32 cells, and when
 that ends the column, up to 32 cells from the top of the next column. A cycle
@@ -242,14 +248,18 @@ come from 32 row lanes. Row lane l serves the rows of residue l mod 32 in the
 current column and row l in the next one.
 
 The codeword is read through 16 banks of y, bank b holding the positions
-equal to b mod 16. Every row of residue l mod 32 starts on the same position
-mod 16, and rows 0 to 31 start on each residue mod 16 exactly twice, so each
-row lane is given one of the two slots of its bank when the table is built.
-The banks are rotated by the column number modulo 16, so slot k always
-reads bank floor(k / 2) for the current column and the next bank for the
-following column. Each slot read selects 1 of 64 bits instead of 1 of 1,024. The
-sub-block interleaver is applied once in front of the banks as a fixed
-permutation for each code size.
+equal to b mod 16, by 64 readers of one bit each. Reader p always reads bank
+floor(p / 2), 32 readers for the current column and 32 for the next. Every
+row of residue l mod 32 starts on the same position mod 16, and rows 0 to 31
+start on each residue mod 16 exactly twice, so each row lane is given one of
+the two slots of its bank when the table is built. In column c slot k falls
+in bank floor(k / 2) + c modulo 16, so the slot addresses are rotated by 2c
+positions on their way to the current column's readers and by 2c + 2 to the
+next column's readers. The same rotation is added to the slot number when
+the bits are returned to row lanes. Each read selects 1 of 64 bits, and only
+the 6-bit addresses are rotated, not the codeword bits. The sub-block
+interleaver is applied once in front of the banks as a fixed permutation for
+each code size.
 
 The bits are returned to row lanes, rotated into output order and appended to
 16-byte beats for the write. Output of a job starts when its first segment is
@@ -290,12 +300,25 @@ beat of its requests, and a transform already started completes before the
 buffers are released. An abort seen before the write response decides the
 status, also when the last beat has been written.
 
+The front end passes segment events to the output stage through a queue of
+four events. Four is the most that can be due at once, so the front end does
+not wait on the queue. The events due belong to at most three jobs, the one
+being output and the two in the job queue. A transformed segment holds one of
+the two codeword buffers until it has been output, and a job whose second
+segment fails was aborted on its ring, whose abort stays set until the job is
+done. The output stage therefore takes the events of such a job within five
+cycles of taking the job, while the next job's first event comes six cycles
+or more after that job enters the job queue.
+
 Measured results
 ~~~~~~~~~~~~~~~~
 
 The unit test (``make test-enc``) runs every case once with random stalls on
 all streams, two-segment N = 1,024 jobs back to back, slow codeword writes,
-aborts, read and write errors and a reset under traffic. It measures the
+aborts (among them aborts in the cycle the pad bit is due), read and write
+errors, a full segment-event queue and a reset under traffic. With the
+construction stand-in, the segment-event queue holds four events at its
+fullest, and with ``gal_cons`` three. It measures the
 cycles from the handshake of the last payload beat to that of the last
 codeword beat for single-segment N = 1,024 jobs with no stall on any stream.
 For the longest of these jobs it also measures the coded bits written after
@@ -321,5 +344,5 @@ beat.
      - 32
      - 39.3 (8,064 bits in 205 cycles)
 
-The unit synthesizes to 81,314 cells with the generic Yosys ``synth`` and
+The unit synthesizes to 68,717 cells with the generic Yosys ``synth`` and
 ``stat`` commands (``make cells-enc``).

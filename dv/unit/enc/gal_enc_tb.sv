@@ -37,7 +37,8 @@ module gal_enc_tb;
     ABORT_AT_MASK,
     ABORT_AT_WRITE,
     ABORT_AT_TAIL,
-    ABORT_AT_FLUSH
+    ABORT_AT_FLUSH,
+    ABORT_AT_PAD
   } abort_point_e;
 
   typedef struct {
@@ -78,6 +79,7 @@ module gal_enc_tb;
   logic host_enc_done_ready = 1'b0;
   gal_job_done_t enc_host_done;
   logic [RingCount-1:0] host_enc_abort = '0;
+  logic [RingCount-1:0] pad_abort = '0;
   logic enc_dma_rd_req_valid;
   logic dma_enc_rd_req_ready = 1'b0;
   gal_dma_req_t enc_dma_rd_req;
@@ -112,6 +114,7 @@ module gal_enc_tb;
   int mask_pct = 100;
   int cons_latency_max = 0;
   bit cons_model_latency = 1'b0;
+  bit rsp_hold = 1'b0;
 
   int seed = 1;
   int grid_pct = 70;
@@ -145,8 +148,13 @@ module gal_enc_tb;
   int flush_abort_taken[RingCount];
   int mask_abort_calls[RingCount];
   int mask_abort_taken[RingCount];
+  int pad_abort_calls[RingCount];
+  int pad_abort_taken[RingCount];
+  bit pad_abort_hit[int];
+  bit wr_strobed[longint];
   int job_count = 0;
   int done_count = 0;
+  int evt_peak = 0;
 
   dma_req_t rd_pending[$];
   int rd_index = 0;
@@ -162,7 +170,10 @@ module gal_enc_tb;
   // the host's request drops with the reset
   assign host_enc_job_valid = job_valid_q && rst_n;
 
-  gal_enc u_dut (.*);
+  gal_enc u_dut (
+      .*,
+      .host_enc_abort(host_enc_abort | pad_abort)
+  );
 
   function automatic bit chance(int pct);
     return ($urandom % 100) < pct;
@@ -315,11 +326,13 @@ module gal_enc_tb;
         if (job_valid && jobs[presented].ring == r) live = 1'b1;
         if (rd_abort_calls[r] != rd_abort_taken[r] || wr_abort_calls[r] != wr_abort_taken[r]
             || flush_abort_calls[r] != flush_abort_taken[r]
-            || mask_abort_calls[r] != mask_abort_taken[r]) begin
+            || mask_abort_calls[r] != mask_abort_taken[r]
+            || pad_abort_calls[r] != pad_abort_taken[r]) begin
           rd_abort_taken[r] = rd_abort_calls[r];
           wr_abort_taken[r] = wr_abort_calls[r];
           flush_abort_taken[r] = flush_abort_calls[r];
           mask_abort_taken[r] = mask_abort_calls[r];
+          pad_abort_taken[r] = pad_abort_calls[r];
           abort[r] = 1'b1;
         end else if (!live) begin
           abort[r] = 1'b0;
@@ -371,6 +384,41 @@ module gal_enc_tb;
         errors++;
       end
     end
+    // the beats queued before an abort in the pad state are whole and match the model, the rest
+    // carry no enabled byte
+    if (job.abort_at == ABORT_AT_PAD) begin
+      bit ended;
+      int whole;
+      if (!pad_abort_hit.exists(id)) begin
+        $display("ERROR job %0d case %s: the abort never met the output stage in its pad state",
+                 id, item.name);
+        errors++;
+      end
+      ended = 1'b0;
+      whole = 0;
+      wrong = 0;
+      for (int b = 0; b < (item.e_uci + 127) / 128; b++) begin
+        int strobes;
+        strobes = 0;
+        for (int i = 0; i < 16; i++) strobes += int'(wr_strobed.exists(job.dst + 16 * b + i));
+        if (strobes == 16 && !ended) begin
+          whole++;
+          for (int i = 128 * b; i < 128 * b + 128; i++) begin
+            if (mem[job.dst+i/8][i%8] !== ((i < item.e_uci) ? item.out[i] : 1'b0)) wrong++;
+          end
+        end else if (strobes == 0) begin
+          ended = 1'b1;
+        end else begin
+          wrong++;
+        end
+      end
+      if (wrong != 0) begin
+        $display(
+            "ERROR job %0d case %s: %0d wrong bits or partly enabled beats in the %0d beats written before an abort in the pad state",
+            id, item.name, wrong, whole);
+        errors++;
+      end
+    end
     if (!job.check_data) return;
     bytes = (item.e_uci + 7) / 8;
     beats = (item.e_uci + 127) / 128;
@@ -408,6 +456,31 @@ module gal_enc_tb;
             !host_enc_abort[jobs[job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)]].ring]) begin
       flush_abort_calls[jobs[job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)]].ring]++;
     end
+  end
+
+  // White-box trigger: the output stage holds the job's pad bit. The abort is raised in the
+  // same cycle, since the pad state can last a single cycle, and the host then keeps it.
+  always @(negedge clk) begin
+    pad_abort = '0;
+    if (rst_n && u_dut.u_out.state_q.name() == "OUT_PAD" && job_of_dst.exists(
+            longint'(u_dut.u_out.job_q.dst_addr)
+        ) && jobs[job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)]].abort_at == ABORT_AT_PAD) begin
+      pad_abort[jobs[job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)]].ring] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && pad_abort != '0) begin
+      int id;
+      id = job_of_dst[longint'(u_dut.u_out.job_q.dst_addr)];
+      pad_abort_hit[id] = 1'b1;
+      if (!host_enc_abort[jobs[id].ring]) pad_abort_calls[jobs[id].ring]++;
+    end
+  end
+
+  // white-box monitor: events waiting between the front end and the output stage
+  always @(posedge clk) begin
+    if (rst_n && int'(u_dut.unused_evt_count) > evt_peak) evt_peak = int'(u_dut.unused_evt_count);
   end
 
   // white-box trigger: the first mask beat taken for the job in the front end
@@ -502,7 +575,10 @@ module gal_enc_tb;
         longint base;
         base = wr_pending[0].addr + 16 * wr_index;
         for (int i = 0; i < 16; i++) begin
-          if (enc_dma_wr_beat.strb[i]) mem[base+i] = enc_dma_wr_beat.data[8*i+:8];
+          if (enc_dma_wr_beat.strb[i]) begin
+            mem[base+i] = enc_dma_wr_beat.data[8*i+:8];
+            wr_strobed[base+i] = 1'b1;
+          end
         end
         if (wr_index == 0 && job_of_dst.exists(wr_pending[0].addr)) begin
           first_wr_cycle[job_of_dst[wr_pending[0].addr]] = cycle;
@@ -533,7 +609,8 @@ module gal_enc_tb;
       if (dma_enc_wr_rsp_valid && enc_dma_wr_rsp_ready) begin
         void'(rsp_q.pop_front());
         dma_enc_wr_rsp_valid <= 1'b0;
-      end else if (!dma_enc_wr_rsp_valid && rsp_q.size() != 0 && rsp_q[0].due <= cycle) begin
+      end else if (!dma_enc_wr_rsp_valid && rsp_q.size() != 0 && rsp_q[0].due <= cycle
+                   && !rsp_hold) begin
         dma_enc_wr_rsp_valid <= 1'b1;
         dma_enc_wr_rsp_err   <= rsp_q[0].err;
       end
@@ -820,6 +897,23 @@ module gal_enc_tb;
       if (i < 6) add_job(chosen[i], 2, STATUS_ABORTED, ABORT_AT_FLUSH, 1'b0, 1'b0);
     end
     wait_idle("enc_abort");
+    // aborts while the pad bit of a two-segment job with an odd E_UCI waits, with a free and a
+    // slow write stream, each followed by a clean job on the same ring
+    count = 0;
+    foreach (cases[i]) begin
+      if (cases[i].segs == 2 && cases[i].e_uci % 2 == 1 && count < 6) begin
+        wr_beat_pct = (count % 2 == 0) ? 100 : 15;
+        add_job(i, count % RingCount, STATUS_ABORTED, ABORT_AT_PAD, 1'b0, 1'b0);
+        wait_idle("enc_abort");
+        add_job(i, count % RingCount, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
+        wait_idle("enc_abort");
+        count++;
+      end
+    end
+    if (count < 4) begin
+      $display("ERROR enc_abort: only %0d two-segment cases with an odd E_UCI", count);
+      errors++;
+    end
     // aborts while a segment is assembled, with the output side busy or idle
     set_knobs(100, 10, 4);
     add_job(chosen[0], 1, STATUS_ABORTED, ABORT_AT_MASK, 1'b0, 1'b0);
@@ -829,6 +923,47 @@ module gal_enc_tb;
     add_job(chosen[1], 2, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
     wait_idle("enc_abort");
     report("enc_abort", errors_at_start, job_count - phase_first);
+
+    // The segment-event queue filled to its four events: a job's write response is held while
+    // a two-segment job and a failing job queue their events, and a second failing job adds
+    // its own while the output stage builds the two-segment job's row table.
+    errors_at_start = errors;
+    phase_first = job_count;
+    set_knobs(100, 0, 0);
+    begin
+      int long_case;
+      int short_case;
+      longint start;
+      long_case  = -1;
+      short_case = -1;
+      foreach (cases[i]) begin
+        if (big_double(i) && (long_case < 0 || cases[i].e_uci > cases[long_case].e_uci))
+          long_case = i;
+        if (cases[i].segs == 1 && (short_case < 0 || cases[i].a < cases[short_case].a))
+          short_case = i;
+      end
+      evt_peak = 0;
+      rsp_hold = 1'b1;
+      add_job(chosen[1], 0, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
+      add_job(long_case, 1, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
+      add_job(short_case, 2, STATUS_BUS_ERR, ABORT_NONE, 1'b1, 1'b0);
+      add_job(short_case, 3, STATUS_BUS_ERR, ABORT_NONE, 1'b1, 1'b0);
+      start = cycle;
+      while (u_dut.unused_evt_count != 3'd3 && cycle - start < 20_000) @(posedge clk);
+      repeat (20) @(posedge clk);
+      rsp_hold = 1'b0;
+      wait_idle("enc_evt_full");
+      $display("enc event queue: %0d of 4 events waiting at most", evt_peak);
+      // gal_cons answers the last job's mask request too late for its event to meet the others
+`ifndef ENC_TB_REAL_CONS
+      if (evt_peak != 4) begin
+        $display("ERROR enc_evt_full: the segment-event queue held at most %0d events, not 4",
+                 evt_peak);
+        errors++;
+      end
+`endif
+    end
+    report("enc_evt_full", errors_at_start, job_count - phase_first);
 
     // payload read error, then a clean job
     errors_at_start = errors;
