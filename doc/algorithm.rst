@@ -1065,6 +1065,14 @@ four times or more the rows that the memory needs. The memories are
 therefore flip-flop arrays behind the common wrapper ``gal_ram_2r1w_flop``,
 with asynchronous reads.
 
+An f/g step passes through two stages of ``gal_tree_fg``. The first selects
+the parent rows and their lanes, and the second applies f or g, writes the
+child row and passes it to the next step or to gal_node. Every step waits
+one cycle in ``gal_tree_exec`` after its issue, when a step from the root
+sends its read to gal_rrec. The root rows are then registered in the first
+stage like a path's own rows, so f and g always start from registers. A
+waiting step is dropped when the decode is aborted or stopped.
+
 Measured figures
 ~~~~~~~~~~~~~~~~
 
@@ -1075,13 +1083,13 @@ Measured figures
      - Measured
      - Budget or target
    * - Benchmark decode (N = 512, K = 64, E = 432, L = 8), start to verdict
-     - 390 cycles, 45 list steps
+     - 411 cycles, 45 list steps
      - at most 1,300 cycles
    * - List-step loop
      - 4 to 5 cycles
      - 6 cycles
    * - Last survivors of a node to the first candidates of the next
-     - 8.4 to 8.9 cycles mean per test, 17 at most
+     - 9.2 to 9.9 cycles mean per test, 18 at most
      - none
    * - Queue occupancy, benchmark test
      - 1 entry at most
@@ -1101,7 +1109,7 @@ Measured figures
    * - Noise-only decode at the default threshold, start to verdict, as a
        share of the full decode of the same code (``noise`` test, seed 1,
        40 frames per level), E = 432, 864 and 1,728
-     - 48.2%, 43.8% and 43.5%
+     - 53.2%, 47.7% and 41.3%
      - at most 45%
 
 The queue figures cover every test of ``make test-engine``, including the
@@ -1116,9 +1124,11 @@ front end and the result write. They are above the model's figures of
 the likely cause, though no run has split them out. A stopped decode reaches
 its verdict up to 24 cycles after the stopping node's last survivors (11 to
 the stop pulse by the table above, and at most 13 more in this test), and
-the RTL takes about 8 cycles between nodes where the cycle count of
+the RTL takes about 10 cycles between nodes where the cycle count of
 `Decode cycle count`_ budgets the descent alone. The 40 frames per level are
-also a small sample, and seed 2 gives 53.1%, 43.7% and 42.3%.
+also a small sample, and seed 2 gives 48.2%, 44.6% and 40.0%. The frames
+drawn depend on the engine's timing, because the testbench draws from one
+random stream every cycle, so a change of timing also changes the sample.
 
 Cycles per list step, from a node's first candidates to its last survivors,
 over the ``cover`` test (seed 1):

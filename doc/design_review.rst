@@ -109,7 +109,7 @@ that covers the finding, or says plainly that none exists yet.
        close at 600 MHz with an 8-of-32 selection.
      - high
      - The loop is budgeted at 6 cycles per list step.
-     - ``make test-engine`` measures 4 to 5 cycles per list step and 390
+     - ``make test-engine`` measures 4 to 5 cycles per list step and 411
        cycles for the benchmark decode on the full class set, and prints the
        cycles per list step of every class. ``make synth SYNTH_TOP=gal_sort``
        times gal_sort alone at +379 ps of setup slack at the slow corner, with

@@ -156,6 +156,8 @@ module gal_tree_exec
   logic [FgChunkW-1:0] op_last_chunk;
   logic op_done;
   gal_fg_op_t op_next;
+  logic op_issue_valid_q;
+  gal_fg_op_t op_issue_q;
 
   always_comb begin
     op_last_chunk = '0;
@@ -225,6 +227,8 @@ module gal_tree_exec
       tree_crc_start <= '0;
       tree_crc_end_valid <= 1'b0;
       tree_crc_end_aborted <= 1'b0;
+      op_issue_valid_q <= 1'b0;
+      op_issue_q <= '0;
       exec_fg_op_valid <= 1'b0;
       exec_fg_op <= '0;
       tree_rrec_root_rd_en <= 1'b0;
@@ -247,7 +251,7 @@ module gal_tree_exec
       tree_srch_start_ready <= 1'b0;
       tree_crc_start_valid <= 1'b0;
       tree_crc_end_valid <= 1'b0;
-      exec_fg_op_valid <= 1'b0;
+      op_issue_valid_q <= 1'b0;
       tree_rrec_root_rd_en <= 1'b0;
       exec_ptr_claim_valid <= 1'b0;
       tree_node_start <= 1'b0;
@@ -264,6 +268,13 @@ module gal_tree_exec
         if (sort_eng_surv_valid) begin
           exec_step_count <= exec_step_count + StepCountW'(1);
         end
+      end
+
+      // an op waits one cycle for its root row, so gal_tree_fg takes the row from a register.
+      // the waiting op is dropped when the decode ends, so the drain is no longer than before
+      exec_fg_op_valid <= op_issue_valid_q && !abort_now && !stop_seen;
+      if (op_issue_valid_q) begin
+        exec_fg_op <= op_issue_q;
       end
 
       // codeword merge of a finished node, one cycle after its last survivors
@@ -331,8 +342,8 @@ module gal_tree_exec
             tree_node_flush <= 1'b1;
             state_q <= EXEC_DRAIN;
           end else begin
-            exec_fg_op_valid <= 1'b1;
-            exec_fg_op <= op_next;
+            op_issue_valid_q <= 1'b1;
+            op_issue_q <= op_next;
             if (op_next.from_root) begin
               tree_rrec_root_rd_en <= 1'b1;
               tree_rrec_root_rd_buffer <= start_buffer_q;
@@ -374,7 +385,7 @@ module gal_tree_exec
 
         EXEC_DRAIN: begin
           tree_node_flush <= 1'b1;
-          if (!fg_busy && !node_tree_busy && !exec_fg_op_valid) begin
+          if (!fg_busy && !node_tree_busy && !exec_fg_op_valid && !op_issue_valid_q) begin
             state_q <= EXEC_END;
           end
         end

@@ -110,8 +110,10 @@ module gal_tree_fg
     endcase
   end
 
-  // stage 1: read through each path's parent pointer
+  // stage 1: root rows, or a read through each path's parent pointer
 
+  llr_row_t root_a;
+  llr_row_t root_b;
   llr_row_t [ListMax-1:0] mem_rd_a;
   llr_row_t [ListMax-1:0] mem_rd_b;
   logic s1_valid_q;
@@ -123,8 +125,20 @@ module gal_tree_fg
   llr_row_t [ListMax-1:0] s1_b;
 
   always_comb begin
+    root_a = rrec_tree_root_rd_data_a;
+    root_b = rrec_tree_root_rd_data_b;
+    if (exec_fg_op.level < LogNW'(FgLogWidth) && exec_fg_op.op != FG_OP_PASS) begin
+      root_a = lane_select(rrec_tree_root_rd_data_a, exec_fg_op.level, 1'b0, 1'b0);
+      root_b = lane_select(rrec_tree_root_rd_data_a, exec_fg_op.level, 1'b1, 1'b0);
+    end
+  end
+
+  always_comb begin
     for (int path = 0; path < ListMax; path++) begin
-      if (exec_fg_op.level >= LogNW'(FgLogWidth)) begin
+      if (exec_fg_op.from_root) begin
+        s1_a[path] = root_a;
+        s1_b[path] = root_b;
+      end else if (exec_fg_op.level >= LogNW'(FgLogWidth)) begin
         s1_a[path] = mem_rd_a[ptr_fg_parent[path]];
         s1_b[path] = mem_rd_b[ptr_fg_parent[path]];
       end else begin
@@ -180,19 +194,11 @@ module gal_tree_fg
       llr_row_t b;
       a = s1_a_q[path];
       b = s1_b_q[path];
-      if (s1_op_q.from_root) begin
-        if (s1_op_q.level >= LogNW'(FgLogWidth) || s1_op_q.op == FG_OP_PASS) begin
-          a = rrec_tree_root_rd_data_a;
-          b = rrec_tree_root_rd_data_b;
-        end else begin
-          a = lane_select(rrec_tree_root_rd_data_a, s1_op_q.level, 1'b0, 1'b0);
-          b = lane_select(rrec_tree_root_rd_data_a, s1_op_q.level, 1'b1, 1'b0);
-        end
-      end else if (s1_op_q.level >= LogNW'(FgLogWidth)) begin
+      if (!s1_op_q.from_root && s1_op_q.level >= LogNW'(FgLogWidth)) begin
         if (s1_op_q.fwd_b) begin
           b = out_q[path];
         end
-      end else if (s1_op_q.fwd_a) begin
+      end else if (!s1_op_q.from_root && s1_op_q.fwd_a) begin
         a = lane_select(out_q[path], s1_op_q.level, 1'b0, 1'b0);
         b = lane_select(out_q[path], s1_op_q.level, 1'b1, 1'b0);
       end
