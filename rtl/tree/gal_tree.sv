@@ -45,6 +45,9 @@ module gal_tree
 
   logic exec_fg_op_valid;
   gal_fg_op_t exec_fg_op;
+  logic [LogNW-1:0] exec_fg_parent_level;
+  logic [LlrRowW-1:0] exec_fg_rd_row_a;
+  logic [LlrRowW-1:0] exec_fg_rd_row_b;
   logic fg_busy;
   logic exec_ptr_claim_valid;
   logic [LogNW-1:0] exec_ptr_claim_low;
@@ -105,6 +108,9 @@ module gal_tree
       .tree_crc_end_aborted     (tree_crc_end_aborted),
       .exec_fg_op_valid         (exec_fg_op_valid),
       .exec_fg_op               (exec_fg_op),
+      .exec_fg_parent_level     (exec_fg_parent_level),
+      .exec_fg_rd_row_a         (exec_fg_rd_row_a),
+      .exec_fg_rd_row_b         (exec_fg_rd_row_b),
       .fg_busy                  (fg_busy),
       .exec_ptr_claim_valid     (exec_ptr_claim_valid),
       .exec_ptr_claim_low       (exec_ptr_claim_low),
@@ -131,7 +137,7 @@ module gal_tree
       .exec_ptr_claim_valid(exec_ptr_claim_valid),
       .exec_ptr_claim_low  (exec_ptr_claim_low),
       .exec_ptr_claim_high (exec_ptr_claim_high),
-      .exec_ptr_read_level (exec_fg_op.level + LogNW'(1)),
+      .exec_ptr_read_level (exec_fg_parent_level),
       .ptr_fg_parent       (ptr_fg_parent)
   );
 
@@ -154,6 +160,8 @@ module gal_tree
       .rst_n                   (rst_n),
       .exec_fg_op_valid        (exec_fg_op_valid),
       .exec_fg_op              (exec_fg_op),
+      .exec_fg_rd_row_a        (exec_fg_rd_row_a),
+      .exec_fg_rd_row_b        (exec_fg_rd_row_b),
       .slot_valid              (slot_valid_q),
       .ptr_fg_parent           (ptr_fg_parent),
       .psum_fg_left            (psum_fg_left),

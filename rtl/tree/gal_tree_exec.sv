@@ -26,6 +26,9 @@ module gal_tree_exec
     output logic                                tree_crc_end_aborted,
     output logic                                exec_fg_op_valid,
     output gal_fg_op_t                          exec_fg_op,
+    output logic              [      LogNW-1:0] exec_fg_parent_level,
+    output logic              [    LlrRowW-1:0] exec_fg_rd_row_a,
+    output logic              [    LlrRowW-1:0] exec_fg_rd_row_b,
     input  logic                                fg_busy,
     output logic                                exec_ptr_claim_valid,
     output logic              [      LogNW-1:0] exec_ptr_claim_low,
@@ -158,6 +161,9 @@ module gal_tree_exec
   gal_fg_op_t op_next;
   logic op_issue_valid_q;
   gal_fg_op_t op_issue_q;
+  logic [LogNW-1:0] issue_parent_level;
+  logic [LlrRowW-1:0] issue_rd_row_a;
+  logic [LlrRowW-1:0] issue_rd_row_b;
 
   always_comb begin
     op_last_chunk = '0;
@@ -209,6 +215,32 @@ module gal_tree_exec
   assign advance = !abort_now && next_valid_q
       && ((state_q == EXEC_FETCH) || ((state_q == EXEC_EVAL) && node_done && !cur_node_last));
 
+  // row addresses of the waiting op, registered beside it so that the parent rows are read
+  // from registers in gal_tree_fg's first stage
+
+  assign issue_parent_level = op_issue_q.level + LogNW'(1);
+
+  always_comb begin
+    issue_rd_row_a = LlrRowW'(7);
+    issue_rd_row_b = LlrRowW'(7);
+    case (issue_parent_level)
+      LogNW'(8): begin
+        issue_rd_row_a = LlrRowW'(op_issue_q.chunk);
+        issue_rd_row_b = LlrRowW'(op_issue_q.chunk) + LlrRowW'(2);
+      end
+      LogNW'(7): begin
+        issue_rd_row_a = LlrRowW'(4);
+        issue_rd_row_b = LlrRowW'(5);
+      end
+      LogNW'(6): begin
+        issue_rd_row_a = LlrRowW'(6);
+        issue_rd_row_b = LlrRowW'(6);
+      end
+      default: begin
+      end
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= EXEC_IDLE;
@@ -231,6 +263,9 @@ module gal_tree_exec
       op_issue_q <= '0;
       exec_fg_op_valid <= 1'b0;
       exec_fg_op <= '0;
+      exec_fg_parent_level <= '0;
+      exec_fg_rd_row_a <= '0;
+      exec_fg_rd_row_b <= '0;
       tree_rrec_root_rd_en <= 1'b0;
       tree_rrec_root_rd_buffer <= 1'b0;
       tree_rrec_root_rd_row_a <= '0;
@@ -275,6 +310,9 @@ module gal_tree_exec
       exec_fg_op_valid <= op_issue_valid_q && !abort_now && !stop_seen;
       if (op_issue_valid_q) begin
         exec_fg_op <= op_issue_q;
+        exec_fg_parent_level <= issue_parent_level;
+        exec_fg_rd_row_a <= issue_rd_row_a;
+        exec_fg_rd_row_b <= issue_rd_row_b;
       end
 
       // codeword merge of a finished node, one cycle after its last survivors

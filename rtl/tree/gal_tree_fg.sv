@@ -5,6 +5,8 @@ module gal_tree_fg
     input  logic                                             rst_n,
     input  logic                                             exec_fg_op_valid,
     input  gal_fg_op_t                                       exec_fg_op,
+    input  logic       [LlrRowW-1:0]                         exec_fg_rd_row_a,
+    input  logic       [LlrRowW-1:0]                         exec_fg_rd_row_b,
     input  logic       [ListMax-1:0]                         slot_valid,
     input  logic       [ListMax-1:0][ListIdxW-1:0]           ptr_fg_parent,
     input  logic       [ListMax-1:0][ FgWidth-1:0]           psum_fg_left,
@@ -80,35 +82,6 @@ module gal_tree_fg
     end
     return sum[LlrW-1:0];
   endfunction
-
-  // row addresses
-
-  logic [  LogNW-1:0] parent_level;
-  logic [LlrRowW-1:0] rd_row_a;
-  logic [LlrRowW-1:0] rd_row_b;
-
-  assign parent_level = exec_fg_op.level + LogNW'(1);
-
-  always_comb begin
-    rd_row_a = LlrRowW'(7);
-    rd_row_b = LlrRowW'(7);
-    case (parent_level)
-      LogNW'(8): begin
-        rd_row_a = LlrRowW'(exec_fg_op.chunk);
-        rd_row_b = LlrRowW'(exec_fg_op.chunk) + LlrRowW'(2);
-      end
-      LogNW'(7): begin
-        rd_row_a = LlrRowW'(4);
-        rd_row_b = LlrRowW'(5);
-      end
-      LogNW'(6): begin
-        rd_row_a = LlrRowW'(6);
-        rd_row_b = LlrRowW'(6);
-      end
-      default: begin
-      end
-    endcase
-  end
 
   // stage 1: root rows, or a read through each path's parent pointer
 
@@ -247,9 +220,9 @@ module gal_tree_fg
         .wr_row    (wr_row),
         .wr_lane_en(wr_lane_en),
         .wr_data   (wr_data[slot]),
-        .rd_row_a  (rd_row_a),
+        .rd_row_a  (exec_fg_rd_row_a),
         .rd_data_a (mem_rd_a[slot]),
-        .rd_row_b  (rd_row_b),
+        .rd_row_b  (exec_fg_rd_row_b),
         .rd_data_b (mem_rd_b[slot])
     );
   end
