@@ -35,6 +35,11 @@ export GDS_ALLOW_EMPTY = fake.*
 # RAM wrapper, so the limit is raised to the largest table only.
 export SYNTH_MEMORY_MAX_BITS = 10240
 
+# The front end gives every instance its own module, so abc would map gal_node's per-path
+# modules once for each of the eight paths. They take nothing from the path index, and the
+# script folds them into the copy of path 0 before synthesis.
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)share_paths.tcl
+
 # gal_sort carries 582 ports and a compare of every pair of its 32 metrics
 ifeq ($(DESIGN_NAME),gal_sort)
 # room along the edges for the pins and the hold buffers on every input
