@@ -101,17 +101,23 @@ module gal_node_prep
 
   end
 
-  // beaten_by[k][j]: lane j is less reliable than lane k, ties to the lower lane
+  // beaten_by[k][j]: lane j is less reliable than lane k, ties to the lower lane. One compare
+  // serves both orders of a pair.
+  always_comb begin
+    for (int k = 0; k < NodeMax; k++) begin
+      beaten_by[k][k] = 1'b0;
+      for (int j = 0; j < k; j++) begin
+        logic lower;
+        lower = mag[j] <= mag[k];
+        beaten_by[k][j] = lane_used[j] && lower;
+        beaten_by[j][k] = lane_used[k] && !lower;
+      end
+    end
+  end
+
   for (genvar k = 0; k < NodeMax; k++) begin : g_rank
     always_comb begin
       for (int j = 0; j < NodeMax; j++) begin
-        if (j == k || !lane_used[j]) begin
-          beaten_by[k][j] = 1'b0;
-        end else if (j < k) begin
-          beaten_by[k][j] = mag[j] <= mag[k];
-        end else begin
-          beaten_by[k][j] = mag[j] < mag[k];
-        end
         // lanes k mod 2 and k mod 4, for the parity classes
         same_lane2[k][j] = (j % 2) == (k % 2);
         same_lane4[k][j] = (j % 4) == (k % 4);

@@ -149,15 +149,15 @@ module gal_node_rep
 
   always_comb begin
     for (int c = 0; c < LabelMax; c++) begin
-      for (int b = 0; b < LabelMax; b++) begin
-        if (b == c || !label_valid[b]) begin
-          beaten_by[c][b] = 1'b0;
-        end else if (b < c) begin
-          beaten_by[c][b] = metric_q[b] <= metric_q[c];
-        end else begin
-          beaten_by[c][b] = metric_q[b] < metric_q[c];
-        end
+      beaten_by[c][c] = 1'b0;
+      for (int b = 0; b < c; b++) begin
+        logic lower;
+        lower = metric_q[b] <= metric_q[c];
+        beaten_by[c][b] = label_valid[b] && lower;
+        beaten_by[b][c] = label_valid[c] && !lower;
       end
+    end
+    for (int c = 0; c < LabelMax; c++) begin
       rank[c] = $clog2(LabelMax)'($countones(beaten_by[c]));
     end
 
