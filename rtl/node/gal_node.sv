@@ -139,6 +139,9 @@ module gal_node
 
   logic prep_valid_q;
   logic prep_last_q;
+  logic sum_valid_q;
+  logic sum_last_q;
+  logic sum_done_q;
   logic rank_wait_q;
 
   logic [ListMax-1:0][NodeMax-1:0][MagW-1:0] prep_mag;
@@ -179,6 +182,7 @@ module gal_node
     gal_node_prep u_prep (
         .clk           (clk),
         .beat_valid    (beat_accept),
+        .sum_load      (prep_valid_q),
         .beat_llr      (tree_node_llr[path]),
         .level         (tree_node_cmd.level),
         .prep_mag      (prep_mag[path]),
@@ -264,21 +268,30 @@ module gal_node
   logic prep_done;
   logic issue_first;
 
-  // the repetition and parity classes rank their codewords in the two cycles after stage a
-  assign prep_done   = ((prep_valid_q && prep_last_q) && !class_rep && !class_spc) || ready_q;
+  // The LLR sums take one cycle after stage a, and the repetition and parity classes rank
+  // their codewords in the two cycles after it.
+  assign prep_done   = sum_done_q || ready_q;
   assign issue_first = (state_q == NODE_PREP) && prep_done && tree_node_go && !tree_node_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_valid_q <= 1'b0;
       prep_last_q <= 1'b0;
+      sum_valid_q <= 1'b0;
+      sum_last_q <= 1'b0;
+      sum_done_q <= 1'b0;
       rank_wait_q <= 1'b0;
       cmd_q <= '0;
     end else begin
       prep_valid_q <= beat_accept;
+      sum_valid_q  <= prep_valid_q;
+      sum_done_q   <= prep_valid_q && prep_last_q && !class_rep && !class_spc && !tree_node_flush;
       rank_wait_q  <= prep_valid_q && prep_last_q && (class_rep || class_spc) && !tree_node_flush;
       if (beat_accept) begin
         prep_last_q <= tree_node_llr_last;
+      end
+      if (prep_valid_q) begin
+        sum_last_q <= prep_last_q;
       end
       if (beat_accept && tree_node_llr_first) begin
         cmd_q <= tree_node_cmd;
@@ -366,7 +379,7 @@ module gal_node
       x_out_q <= 1'b0;
 
       // rate-0 nodes above the f/g width arrive in several beats
-      if (prep_valid_q && !prep_last_q) begin
+      if (sum_valid_q && !sum_last_q) begin
         for (int slot = 0; slot < ListMax; slot++) begin
           acc_q[slot] <= (SumW + 1)'(pm_add(PmW'(acc_q[slot]), (SumW + 1)'(prep_neg_sum[slot])));
         end
@@ -554,8 +567,8 @@ module gal_node
       .clk               (clk),
       .rst_n             (rst_n),
       .node_first_beat   (node_first_beat),
-      .prep_valid        (prep_valid_q),
-      .prep_last         (prep_last_q),
+      .prep_valid        (sum_valid_q),
+      .prep_last         (sum_last_q),
       .prep_mag_sum      (prep_mag_sum),
       .issue_first       (issue_first),
       .node_class        (cmd_q.node_class),

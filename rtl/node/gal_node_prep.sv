@@ -4,10 +4,13 @@ module gal_node_prep
     localparam int unsigned MagW = LlrW - 1,
     localparam int unsigned SumW = MagW + FgLogWidth,
     localparam int unsigned LaneMax = 8,
-    localparam int unsigned LaneSumW = LlrW + 2
+    localparam int unsigned LaneSumW = LlrW + 2,
+    localparam int unsigned GroupMax = 8,
+    localparam int unsigned GroupW = MagW + $clog2(FgWidth / GroupMax)
 ) (
     input  logic                               clk,
     input  logic                               beat_valid,
+    input  logic                               sum_load,
     input  logic [FgWidth-1:0][      LlrW-1:0] beat_llr,
     input  logic [  LogNW-1:0]                 level,
     output logic [NodeMax-1:0][      MagW-1:0] prep_mag,
@@ -23,12 +26,26 @@ module gal_node_prep
 );
 
   // balanced adder trees, so the depth does not grow with the operand count
-  function automatic logic [SumW-1:0] sum_tree(input logic [FgWidth-1:0][MagW-1:0] terms);
-    logic [FgWidth-1:0][SumW-1:0] level_sum;
-    for (int i = 0; i < FgWidth; i++) begin
+  function automatic logic [GroupW-1:0] group_tree(
+      input logic [FgWidth/GroupMax-1:0][MagW-1:0] terms);
+    logic [FgWidth/GroupMax-1:0][GroupW-1:0] level_sum;
+    for (int i = 0; i < FgWidth / GroupMax; i++) begin
+      level_sum[i] = GroupW'(terms[i]);
+    end
+    for (int width = FgWidth / GroupMax / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        level_sum[i] = level_sum[2*i] + level_sum[2*i+1];
+      end
+    end
+    return level_sum[0];
+  endfunction
+
+  function automatic logic [SumW-1:0] sum_tree(input logic [GroupMax-1:0][GroupW-1:0] terms);
+    logic [GroupMax-1:0][SumW-1:0] level_sum;
+    for (int i = 0; i < GroupMax; i++) begin
       level_sum[i] = SumW'(terms[i]);
     end
-    for (int width = FgWidth / 2; width >= 1; width = width / 2) begin
+    for (int width = GroupMax / 2; width >= 1; width = width / 2) begin
       for (int i = 0; i < width; i++) begin
         level_sum[i] = level_sum[2*i] + level_sum[2*i+1];
       end
@@ -55,10 +72,11 @@ module gal_node_prep
   logic [FgWidth-1:0] lane_used;
   logic [FgWidth-1:0][MagW-1:0] mag;
   logic [FgWidth-1:0] hard;
-  logic [SumW-1:0] neg_sum;
   logic [FgWidth-1:0][MagW-1:0] mag_term;
-  logic [SumW-1:0] mag_sum;
   logic [FgWidth-1:0] flip_count;
+  logic [GroupMax-1:0][GroupW-1:0] neg_group;
+  logic [GroupMax-1:0][GroupW-1:0] mag_group;
+  logic [FgLogWidth:0] flip_total;
   logic [NodeMax-1:0][NodeMax-1:0] beaten_by;
   logic [NodeMax-1:0][NodeLogMax-1:0] rank;
   logic [NodeMax-1:0][NodeLogMax-1:0] rank2;
@@ -85,12 +103,15 @@ module gal_node_prep
           : (hard[lane] ? '0 : beat_llr[lane][MagW-1:0]));
       flip_count[lane] = flip;
     end
-    neg_sum   = sum_tree(neg_term) + SumW'($countones(flip_count));
-    mag_sum   = sum_tree(mag_term) + SumW'($countones(flip_count));
+    for (int group = 0; group < GroupMax; group++) begin
+      neg_group[group] = group_tree(neg_term[group*(FgWidth/GroupMax)+:FgWidth/GroupMax]);
+      mag_group[group] = group_tree(mag_term[group*(FgWidth/GroupMax)+:FgWidth/GroupMax]);
+    end
+    flip_total = (FgLogWidth + 1)'($countones(flip_count));
 
     // magnitudes by lane k mod 8, for the repetition classes
-    lane_zero = '0;
-    lane_one  = '0;
+    lane_zero  = '0;
+    lane_one   = '0;
     for (int k = 0; k < NodeMax; k++) begin
       if (lane_used[k] && hard[k]) begin
         lane_zero[k%LaneMax] = lane_zero[k%LaneMax] + LaneSumW'(mag[k]);
@@ -129,6 +150,10 @@ module gal_node_prep
     end
   end
 
+  logic [GroupMax-1:0][GroupW-1:0] neg_group_q;
+  logic [GroupMax-1:0][GroupW-1:0] mag_group_q;
+  logic [FgLogWidth:0] flip_total_q;
+
   always_ff @(posedge clk) begin
     if (beat_valid) begin
       for (int k = 0; k < NodeMax; k++) begin
@@ -139,10 +164,19 @@ module gal_node_prep
       prep_rank2   <= rank2;
       prep_rank4   <= rank4;
       prep_least   <= least;
-      prep_neg_sum <= neg_sum;
-      prep_mag_sum <= mag_sum;
       prep_lane_zero <= lane_zero;
       prep_lane_one <= lane_one;
+      neg_group_q <= neg_group;
+      mag_group_q <= mag_group;
+      flip_total_q <= flip_total;
+    end
+  end
+
+  // the two sums take a second cycle from the group sums
+  always_ff @(posedge clk) begin
+    if (sum_load) begin
+      prep_neg_sum <= sum_tree(neg_group_q) + SumW'(flip_total_q);
+      prep_mag_sum <= sum_tree(mag_group_q) + SumW'(flip_total_q);
     end
   end
 
