@@ -35,6 +35,7 @@ TEST_TARGETS :=
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 include dv/cov/cov.mk
+-include dv/gate/gate.mk
 
 # these testbenches take minutes to compile with optimization and seconds to run without it,
 # so they and their mutant copies are built at -O0 (OPT comes last on the compile lines of
