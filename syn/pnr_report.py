@@ -41,7 +41,7 @@ def corner_figures(text, path):
     for key in ("unrouted_nets", "cells", "macros", "core_area", "utilization"):
         if key not in values:
             raise ReportError(f"{path}: no {key} line")
-    for key in (("setup", "WC"), ("hold", "BC")):
+    for key in (("setup", "WC"), ("setup", "BC"), ("hold", "WC"), ("hold", "BC")):
         if key not in slack:
             raise ReportError(f"{path}: no {key[0]} slack at {key[1]}")
     return slack, values
@@ -96,8 +96,8 @@ def main():
     target = args.target or f"`pnr UNIT={args.unit}`"
     row = [
         args.unit,
-        f"{slack[('setup', 'WC')]:+.0f} ps",
-        f"{slack[('hold', 'BC')]:+.0f} ps",
+        f"{slack[('setup', 'WC')]:+.0f} / {slack[('setup', 'BC')]:+.0f} ps",
+        f"{slack[('hold', 'WC')]:+.0f} / {slack[('hold', 'BC')]:+.0f} ps",
         str(drc),
         f"{int(values['unrouted_nets'])}",
         f"{int(values['cells']):,}" + (f" and {int(values['macros'])} macros" if values["macros"] else ""),
