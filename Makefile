@@ -46,7 +46,7 @@ QUICK_BUILDS := $(DMA_BUILD)/obj/Vgal_dma_tb $(DMA_BUILD)/ram_array/Vgal_ram_tb 
   $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb
 $(QUICK_BUILDS): export OPT := $(QUICK_OPT)
 
-.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-report
+.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-route pnr-report
 
 all: lint test elab
 
@@ -95,6 +95,12 @@ pnr:
 	$(PNR_FLOW)
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) RUN_LOG_NAME_STEM=corners
 	python3 syn/pnr_report.py $(PNR_WORK) $(UNIT)
+
+# detailed routing and the later stages of a run whose global route is in PNR_WORK
+pnr-route:
+	$(PNR_FLOW) do-5_2_route do-5_3_fillcell do-5_route do-5_route.sdc do-finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) RUN_LOG_NAME_STEM=corners
+	python3 syn/pnr_report.py $(PNR_WORK) $(UNIT) --target '`pnr-route UNIT=$(UNIT)`'
 
 # the README row of a finished run: make pnr-report UNIT=<module>
 pnr-report:
