@@ -37,10 +37,10 @@ export SYNTH_MEMORY_MAX_BITS = 10240
 
 # gal_sort carries 582 ports and a compare of every pair of its 32 metrics
 ifeq ($(DESIGN_NAME),gal_sort)
-# room along the edges for the pins and the hold buffers on every input
-export CORE_UTILIZATION ?= 30
-# every metric fans out to 31 comparators, so the matrix is spread for the router
-export PLACE_DENSITY ?= 0.50
+# the core is sized close to the placement density so that the cells fill it. At 30% and 0.50
+# the placer left a 47 um square corner and the top row empty, and the nets from the pins along
+# them crossed it. 582 pins need about 60 um of edge, so the pins set no lower bound on the die
+export CORE_UTILIZATION ?= 50
 endif
 
 export CORE_UTILIZATION ?= 45
