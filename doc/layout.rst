@@ -1,0 +1,234 @@
+Layout
+======
+
+Each unit is laid out on its own by the stock OpenROAD flow on ASAP7 at one
+clock of 1,667 ps, from the shared config ``syn/config.mk`` and the shared SDC
+``syn/constraint.sdc``. Timing is checked at the slow (WC) and fast (BC)
+corners. Every data port has a maximum delay of 500 ps and a minimum delay of
+50 ps, referred to the clock pin of a register of the unit, because the units
+on both sides of a port hang on one balanced clock tree. ``rst_n`` is a false
+path, as it is asserted asynchronously and released through the synchronizer
+in gal_top.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Action
+   * - ``make pnr UNIT=<module>``
+     - the whole flow in ``build/pnr/<module>``, then the corner report and
+       the table row
+   * - ``make pnr-route UNIT=<module>``
+     - detailed routing and the later stages from the global route already
+       in ``build/pnr/<module>``, then the corner report and the table row
+   * - ``make pnr-report UNIT=<module>``
+     - the table row of a finished run
+   * - ``make gate-reset UNIT=<module>``
+     - the gate-level reset check described below
+
+After the flow, ``syn/pnr_corners.tcl`` loads the final database with the
+flow's own extracted parasitics and writes the worst setup and hold slack at
+each corner, the nets of two or more pins with no wire, the cells (fillers,
+decaps and taps excluded), the macros, the core area and the utilization.
+``syn/pnr_report.py`` prints the row from that report, the router's DRC report
+and the stage logs. Run time is the sum of the stage logs' elapsed times, and
+memory is the largest peak of any stage. The script exits non-zero on a
+missing report, an unparsed line, a router DRC violation, an unrouted net or a
+negative slack at either corner.
+
+Unit settings
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setting
+     - Reason
+   * - gal_tree, gal_crc, gal_enc, gal_rrec
+     - ``GAL_PNR_REDUCED``
+     - past 40,000 cells at full size
+   * - gal_sort
+     - ``CORE_UTILIZATION`` 50
+     - the cells fill the core (see below)
+   * - all others
+     - ``CORE_UTILIZATION`` 45, ``PLACE_DENSITY`` 0.60
+     - shared default
+
+Runs
+----
+
+No unit has a routed layout yet. Figures are from the stage logs of each
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage reached
+     - Figures
+     - Make target
+   * - gal_dma
+     - detailed routing, first pass
+     - 27,552 cells and two macros at 45% utilization. Hold repair after
+       clock tree synthesis inserted 129 buffers at the register-file macro
+       inputs and left no hold violation. After global routing no overflow
+       (M2 34.9% used), setup slack +6 ps at WC after one resize, and 125
+       more hold buffers. The router reported 1,141 violations at 30% of
+       its first pass with 6.3 GB
+     - ``pnr UNIT=gal_dma``
+   * - gal_srch
+     - detailed routing, second pass
+     - clock tree with no hold violation, setup slack +105 ps after global
+       routing, 6,565 violations after the first pass and 5,132 halfway
+       through the second, stopped at 8.9 GB. Resumed from its global route
+       by ``pnr-route``, not yet finished
+     - ``pnr UNIT=gal_srch``, ``pnr-route UNIT=gal_srch``
+   * - gal_sort
+     - detailed routing, first pass
+     - at 30% utilization, before the port delays were referred to a
+       register clock pin. Setup slack +223 ps at WC after global routing,
+       no hold violation, no overflow. Stopped for memory (see below)
+     - ``pnr UNIT=gal_sort``
+
+gal_sort detailed routing
+-------------------------
+
+The kept run of gal_sort (30% utilization, placement density 0.50, before the
+port delays were referred to a register clock pin) was read back from its
+logs and its global-route database. gal_srch, whose cell area is about the
+same, is given for comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - gal_sort
+     - gal_srch
+   * - cell area after clock tree synthesis
+     - 4,767 um^2 (32%)
+     - 4,448 um^2 (48%)
+   * - die
+     - 124.9 um square
+     - 98.7 um square
+   * - nets, ports
+     - 38,365, 582
+     - 30,229, 1,449
+   * - half-perimeter wire length
+     - 266,787 um
+     - 87,895 um
+   * - nets longer than 60 um
+     - 766
+     - 21
+   * - global-route wire length, vias
+     - 394,610 um, 358,935
+     - 162,118 um, 230,233
+   * - global-route usage M2, M3, M4, M5
+     - 41.9%, 38.0%, 22.6%, 17.5%
+     - 34.0%, 26.4%, 8.6%, 2.2%
+   * - router memory at 10% and 20% of the first pass (four threads)
+     - 5.3 GB, 8.6 GB
+     - 3.7 GB, 6.2 GB
+
+The router did not fail to converge. No run was stopped for violations. The
+two kept logs report no violation at 10% and 20% of the first pass, and the
+7,212 violations of an earlier run at 70% of its first pass are a first-pass
+count of the kind gal_srch also shows (6,565 after its first pass). With four
+threads the router's memory rose from 1.5 GB after track
+assignment to 5.3 GB at 10% and 8.6 GB at 20%, and the run was killed at
+9.4 GB. With two threads it was 4.9 GB at 10%, so the growth does not come
+from the threads. gal_srch rose in the same way to 6.2 GB at 20% and then
+stayed between 6.9 and 8.5 GB for the rest of the pass. The router's messages
+do not show what holds the memory, but it rises with the wire routed, and
+gal_sort carries 2.4 times the global-route wire of gal_srch on about the same
+cell area.
+
+Pin access is not the cause. Every one of the 135,423 cell pins has an access
+point, and the 582 ports are spread along the edges: 351 on M4 over 74 um of
+the left edge (about 0.21 um apart), 153 on M4 on the right edge, 47 on M5 at
+the top, 29 on M5 at the bottom and two on M6. The global route has no
+overflow, and no layer is used above 42%.
+
+Two causes of the wire were found. The RTL compares every pair of the 32
+12-bit metrics in the first stage, straight from the input ports, so each of
+the 384 metric bits drives 31 comparators spread over the compare matrix.
+This is inherent in the one-stage rank and is not changed. The placement
+added to it. At 30% utilization and a density target of 0.50 the placer
+filled only 60% of the core, at 0.45 to 0.54 locally, and left a corner of
+about 47 um square (the lower right) and most of the top row with no cells.
+The nets from the ports along those edges cross the empty area.
+
+``syn/config.mk`` now places gal_sort at 50% utilization with the shared
+density of 0.60, which shrinks the core from about 14,900 to about 9,500
+um^2 and leaves no large empty area. This has not been run. It shortens the
+nets from the ports, but the compare matrix keeps most of its wire, so the
+router may still need more than 9 GB.
+
+Gate-level reset
+----------------
+
+``make gate-reset UNIT=<module>`` runs a unit's ASAP7 netlist in Icarus
+Verilog from X through reset. It takes the final netlist of the unit's layout
+(``6_final.v`` in ``build/pnr/<module>``), else the synthesized netlist of that
+run, else that of ``make synth SYNTH_TOP=<module>``, and ``GATE_NETLIST=<file>``
+names another. A missing netlist fails the target, and so do a compile error
+and a simulation that does not finish.
+
+``dv/gate/gate_reset.py`` reads the unit's port list from the netlist and
+writes a testbench that holds ``rst_n`` low for four clock cycles with every
+other input at 0, releases it, and samples the outputs in the middle of each
+of the next 64 cycles. The cells are the platform's RVT models and
+``empty.v``. The RAM macros are plain Verilog models in
+``dv/gate/gal_gate_macros.v``, because Icarus cannot parse the SystemVerilog
+models in ``rtl/common/macros``. They return X after a cycle without a read,
+as those do. Icarus warns that it ignores three ``ifnone`` paths in the
+specify block of DFFASRHQNx1. No SDF is loaded, so the warning does not
+affect the function.
+
+A control output is every one-bit output and every output named
+``*_abort``, which takes in the valid, ready, last, error, interrupt and busy
+outputs. The check fails when a bit of a control output is X or Z in any
+sampled cycle. Data outputs are counted but not checked.
+
+The netlists below were run with ``GATE_NETLIST`` set to the synthesized
+netlist named. No unit has a routed netlist yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Control outputs (bits)
+     - Result
+   * - gal_dma
+     - synthesis of its layout run
+     - 26 (26)
+     - fails: ``m_axi_wlast`` and the three ``*_wr_rsp_err`` outputs are X
+       from the first cycle after reset
+   * - gal_host
+     - ``make synth SYNTH_TOP=gal_host``
+     - 17 (23)
+     - passes
+   * - gal_srch
+     - ``make synth SYNTH_TOP=gal_srch``
+     - 17 (17)
+     - passes
+   * - gal_cons
+     - ``make synth SYNTH_TOP=gal_cons``
+     - 6 (6)
+     - passes
+   * - gal_sort
+     - synthesis of its layout run
+     - 1 (1)
+     - passes
+
+The four gal_dma outputs are data of stores without reset. ``m_axi_wlast``
+is the ``last`` bit of the W channel's register slice, and each
+``*_wr_rsp_err`` is the head of a client's response FIFO. Both hold X until
+the first beat or response passes through them. The valid outputs that
+qualify them are 0 after reset, but a receiver that reads ``m_axi_wlast`` or
+an error bit without its valid sees X. The RTL is not changed, so
+``gate-reset UNIT=gal_dma`` fails.
