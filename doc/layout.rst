@@ -137,14 +137,13 @@ The router did not fail to converge. No run was stopped for violations. The
 two kept logs report no violation at 10% and 20% of the first pass, and the
 7,212 violations of an earlier run at 70% of its first pass are a first-pass
 count of the kind gal_srch also shows (6,565 after its first pass). With four
-threads the router's memory rose from 1.5 GB after track
-assignment to 5.3 GB at 10% and 8.6 GB at 20%, and the run was killed at
-9.4 GB. With two threads it was 4.9 GB at 10%, so the growth does not come
-from the threads. gal_srch rose in the same way to 6.2 GB at 20% and then
-stayed between 6.9 and 8.5 GB for the rest of the pass. The router's messages
-do not show what holds the memory, but it rises with the wire routed, and
-gal_sort carries 2.4 times the global-route wire of gal_srch on about the same
-cell area.
+threads the router's memory rose from 1.5 GB after track assignment to 5.3 GB
+at 10% and 8.6 GB at 20%, and the run was killed at 9.4 GB. With two threads
+it was 4.9 GB at 10%, so the threads account for little of it. gal_srch rose
+in the same way to 6.2 GB at 20% and then stayed between 6.9 and 8.5 GB for
+the rest of the pass. The router's messages do not show what holds the
+memory. gal_sort carries 2.4 times the global-route wire of gal_srch on about
+the same cell area, and its memory at 20% of the first pass was 2.4 GB higher.
 
 Pin access is not the cause. Every one of the 135,423 cell pins has an access
 point, and the 582 ports are spread along the edges: 351 on M4 over 74 um of
@@ -206,8 +205,8 @@ netlist named. No unit has a routed netlist yet.
    * - gal_dma
      - synthesis of its layout run
      - 26 (26)
-     - fails: ``m_axi_wlast`` and the three ``*_wr_rsp_err`` outputs are X
-       from the first cycle after reset
+     - fails, as ``m_axi_wlast`` and the three ``*_wr_rsp_err`` outputs are
+       X from the first cycle after reset
    * - gal_host
      - ``make synth SYNTH_TOP=gal_host``
      - 17 (23)
