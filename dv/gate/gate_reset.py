@@ -49,7 +49,7 @@ def read_ports(netlist, unit):
 
 
 def is_control(name, width):
-    # handshakes, errors, interrupts and busy flags are single bits; aborts are one bit per ring
+    # handshakes, errors, interrupts and busy flags are single bits, and aborts have one bit per ring
     return width == 1 or name.endswith("_abort")
 
 
