@@ -9,7 +9,7 @@ GATE_NETLIST ?= $(firstword $(wildcard \
 .PHONY: gate-reset
 
 gate-reset:
-	@test -n "$(GATE_NETLIST)" || \
-	  { echo "TEST gate_reset_$(UNIT) FAIL (no netlist of $(UNIT) in build/pnr or build/synth)"; exit 1; }
+	@test -n "$(GATE_NETLIST)" || { echo "TEST gate_reset_$(UNIT) FAIL" \
+	  "(no netlist of $(UNIT) in build/pnr or build/synth)"; exit 1; }
 	python3 dv/gate/gate_reset.py --unit $(UNIT) --netlist $(abspath $(GATE_NETLIST)) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --out $(abspath $(GATE_BUILD)/$(UNIT))

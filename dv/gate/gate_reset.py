@@ -49,7 +49,7 @@ def read_ports(netlist, unit):
 
 
 def is_control(name, width):
-    # handshakes, errors, interrupts and busy flags are single bits, and aborts have one bit per ring
+    # handshakes, errors, interrupts and busy flags are single bits, and aborts have a bit per ring
     return width == 1 or name.endswith("_abort")
 
 
@@ -99,15 +99,19 @@ def write_testbench(path, unit, ports, reset_cycles, check_cycles):
     text.append("    rst_n = 1'b1;")
     text.append(f"    for (cycle = 1; cycle <= {check_cycles}; cycle = cycle + 1) begin")
     text.append("      @(negedge clk);")
-    for name, width in control:
-        text.append(f"      if (^{name} === 1'bx) $display(\"XCTRL {name} %0d %b\", cycle, {name});")
+    for name, _ in control:
+        text.append(f"      if (^{name} === 1'bx)")
+        text.append(f"        $display(\"XCTRL {name} %0d %b\", cycle, {name});")
     text.append("    end")
     text.append("    data_x = 0;")
     for name, width in data:
         text.append(f"    for (bit_index = 0; bit_index < {width}; bit_index = bit_index + 1)")
-        text.append(f"      if ({name}[bit_index] !== 1'b0 && {name}[bit_index] !== 1'b1) data_x = data_x + 1;")
-    text.append(f"    $display(\"XDATA %0d {sum(width for _, width in data)}\", data_x);")
-    text.append(f"    $display(\"DONE {check_cycles} {len(control)} {sum(w for _, w in control)}\");")
+        text.append(f"      if ({name}[bit_index] !== 1'b0 && {name}[bit_index] !== 1'b1)")
+        text.append("        data_x = data_x + 1;")
+    data_bits = sum(width for _, width in data)
+    control_bits = sum(width for _, width in control)
+    text.append(f"    $display(\"XDATA %0d {data_bits}\", data_x);")
+    text.append(f"    $display(\"DONE {check_cycles} {len(control)} {control_bits}\");")
     text.append("    $finish;")
     text.append("  end")
     text.append("")
