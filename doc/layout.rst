@@ -72,21 +72,22 @@ run.
      - Figures
      - Make target
    * - gal_dma
-     - detailed routing, first pass
+     - detailed routing, third pass
      - 27,552 cells and two macros at 45% utilization. Hold repair after
        clock tree synthesis inserted 129 buffers at the register-file macro
        inputs and left no hold violation. After global routing no overflow
        (M2 34.9% used), setup slack +6 ps at WC after one resize, and 125
-       more hold buffers. The router reported 1,141 violations at 30% of
-       its first pass with 6.3 GB
+       more hold buffers. The router left 6,622 violations after its first
+       pass (43 min) and 766 after its second (21 min), with a peak of
+       8.6 GB on three threads
      - ``pnr UNIT=gal_dma``
    * - gal_srch
      - detailed routing, second pass
      - clock tree with no hold violation, setup slack +105 ps after global
        routing, 6,565 violations after the first pass and 5,132 halfway
-       through the second, stopped at 8.9 GB. Resumed from its global route
-       by ``pnr-route``, not yet finished
-     - ``pnr UNIT=gal_srch``, ``pnr-route UNIT=gal_srch``
+       through the second, stopped at 8.9 GB. The run from its global route
+       by ``pnr-route`` has not started
+     - ``pnr UNIT=gal_srch``
    * - gal_sort
      - detailed routing, first pass
      - at 30% utilization, before the port delays were referred to a
