@@ -61,8 +61,41 @@ Unit settings
 Runs
 ----
 
-No unit has a routed layout yet. Figures are from the stage logs of each
-run.
+gal_dma is routed with no violation and positive slack at both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup slack WC / BC
+     - Hold slack WC / BC
+     - DRC
+     - Unrouted nets
+     - Cells
+     - Core
+     - Utilization
+     - Time
+     - Memory
+     - Make target
+   * - gal_dma
+     - +59 / +805 ps
+     - +52 / +15 ps
+     - 0
+     - 0
+     - 28,071 and 2 macros
+     - 9,208 um^2
+     - 47.5%
+     - 138 min
+     - 8.4 GB
+     - ``pnr UNIT=gal_dma``
+
+In the gal_dma run, hold repair after clock tree synthesis inserted 129
+buffers at the register-file macro inputs, and 125 more after global routing.
+The detailed router on three threads left 6,622 violations after its first
+pass (43 min) and 766 after its second (21 min), then 438, 23, 6 and 6, and
+none after the stubborn-tile pass. Its peak was the run's memory figure.
+
+The other units have not been routed. Their figures are from the stage logs.
 
 .. list-table::
    :header-rows: 1
@@ -71,22 +104,12 @@ run.
      - Stage reached
      - Figures
      - Make target
-   * - gal_dma
-     - detailed routing, third pass
-     - 27,552 cells and two macros at 45% utilization. Hold repair after
-       clock tree synthesis inserted 129 buffers at the register-file macro
-       inputs and left no hold violation. After global routing no overflow
-       (M2 34.9% used), setup slack +6 ps at WC after one resize, and 125
-       more hold buffers. The router left 6,622 violations after its first
-       pass (43 min) and 766 after its second (21 min), with a peak of
-       8.6 GB on three threads
-     - ``pnr UNIT=gal_dma``
    * - gal_srch
      - detailed routing, second pass
      - clock tree with no hold violation, setup slack +105 ps after global
        routing, 6,565 violations after the first pass and 5,132 halfway
-       through the second, stopped at 8.9 GB. The run from its global route
-       by ``pnr-route`` has not started
+       through the second, stopped at 8.9 GB. A run of ``pnr-route`` from its
+       global route has not finished
      - ``pnr UNIT=gal_srch``
    * - gal_sort
      - detailed routing, first pass
@@ -193,8 +216,7 @@ A control output is every one-bit output and every output named
 outputs. The check fails when a bit of a control output is X or Z in any
 sampled cycle. Data outputs are counted but not checked.
 
-The netlists below were run with ``GATE_NETLIST`` set to the synthesized
-netlist named. No unit has a routed netlist yet.
+The netlists below were run with ``GATE_NETLIST`` set to the netlist named.
 
 .. list-table::
    :header-rows: 1
@@ -204,7 +226,7 @@ netlist named. No unit has a routed netlist yet.
      - Control outputs (bits)
      - Result
    * - gal_dma
-     - synthesis of its layout run
+     - final netlist of its layout, and its synthesized netlist
      - 26 (26)
      - fails, as ``m_axi_wlast`` and the three ``*_wr_rsp_err`` outputs are
        X from the first cycle after reset
