@@ -10,25 +10,16 @@ FORMAL_PROOFS := sort:rule sort:slots sort:selection \
 # run fails; the wall-clock bound here only catches a run that hangs past its own timeout
 .PHONY: formal
 
+# the proofs run side by side, and a proof that leaves no result line fails
+FORMAL_JOBS ?= $(JOBS)
+
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@rm -f $(FORMAL_BUILD)/*.out
+	@rm -f $(FORMAL_BUILD)/*.out $(FORMAL_BUILD)/*.line
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} sh dv/formal/prove.sh {} $(CURDIR)/$(FORMAL_BUILD)
 	@for proof in $(FORMAL_PROOFS); do \
-	  unit=$${proof%%:*}; task=$${proof##*:}; \
-	  name=formal_$${unit}_$${task}; \
-	  dir=dv/formal; [ $$unit = srch ] && dir=dv/unit/srch; \
-	  log=$(CURDIR)/$(FORMAL_BUILD)/$$name.txt; \
-	  start=$$(date +%s); \
-	  (cd $$dir && timeout 1800 sby -f -d $(CURDIR)/$(FORMAL_BUILD)/$$name gal_$$unit.sby $$task) \
-	    > $$log 2>&1; \
-	  rc=$$?; \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  if [ $$rc -eq 0 ] && grep -q "DONE (PASS" $$log; then \
-	    echo "TEST $$name PASS ($$seconds s)"; \
-	  else \
-	    verdict=$$(grep -o "DONE ([A-Z]*" $$log | tail -1 | cut -c7-); \
-	    echo "TEST $$name FAIL ($${verdict:-no result}, exit $$rc, $$seconds s, see $$log)"; \
-	  fi; \
+	  name=formal_$$(echo $$proof | tr : _); \
+	  cat $(FORMAL_BUILD)/$$name.line 2>/dev/null || echo "TEST $$name FAIL (no result line)"; \
 	done > $(FORMAL_BUILD)/formal.out
 	@cat $(FORMAL_BUILD)/formal.out
 	@python3 dv/summarize.py $(FORMAL_BUILD) dv/formal/known_failures.txt
