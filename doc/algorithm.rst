@@ -1070,7 +1070,9 @@ the parent rows and their lanes, and the second applies f or g, writes the
 child row and passes it to the next step or to gal_node. Every step waits
 one cycle in ``gal_tree_exec`` after its issue, when a step from the root
 sends its read to gal_rrec. The root rows are then registered in the first
-stage like a path's own rows, so f and g always start from registers. A
+stage like a path's own rows, so f and g always start from registers. The
+parent level and the row addresses of a step are computed while it waits and
+registered beside it, so the first stage starts from registers too. A
 waiting step is dropped when the decode is aborted or stopped.
 
 Decided bits
@@ -1096,13 +1098,13 @@ Measured figures
      - Measured
      - Budget or target
    * - Benchmark decode (N = 512, K = 64, E = 432, L = 8), start to verdict
-     - 411 cycles, 45 list steps
+     - 417 cycles, 45 list steps
      - at most 1,300 cycles
    * - List-step loop
      - 4 to 5 cycles
      - 6 cycles
    * - Last survivors of a node to the first candidates of the next
-     - 9.2 to 9.9 cycles mean per test, 18 at most
+     - 9.6 to 10.1 cycles mean per test, 18 at most
      - none
    * - Queue occupancy, benchmark test
      - 1 entry at most
@@ -1117,12 +1119,12 @@ Measured figures
      - 15 cycles at most
      - none
    * - List steps started after the stopping node
-     - 3 at most
+     - 2 at most
      - none
    * - Noise-only decode at the default threshold, start to verdict, as a
        share of the full decode of the same code (``noise`` test, seed 1,
        40 frames per level), E = 432, 864 and 1,728
-     - 53.2%, 47.7% and 41.3%
+     - 46.8%, 42.6% and 46.2%
      - at most 45%
 
 The queue figures cover every test of ``make test-engine``, including the

@@ -109,16 +109,16 @@ that covers the finding, or says plainly that none exists yet.
        close at 600 MHz with an 8-of-32 selection.
      - high
      - The loop is budgeted at 6 cycles per list step.
-     - ``make test-engine`` measures 4 to 5 cycles per list step and 411
+     - ``make test-engine`` measures 4 to 5 cycles per list step and 417
        cycles for the benchmark decode on the full class set, and prints the
        cycles per list step of every class. ``make synth SYNTH_TOP=gal_sort``
        times gal_sort alone at +379 ps of setup slack at the slow corner, with
-       its inputs arriving 500 ps after the clock. The loop through gal_node
-       and gal_tree has no passing timing figure. ``make synth
-       SYNTH_TOP=gal_tree`` times its inputs at +528 ps and fails at -353 ps
-       from the f/g step's level in gal_tree_exec through the row and lane
-       selection in the first stage of gal_tree_fg. gal_node has not been
-       synthesized since its failing paths took a second cycle.
+       its inputs arriving 500 ps after the clock. ``make synth
+       SYNTH_TOP=gal_tree`` times gal_tree at +528 ps from its inputs,
+       +284 ps register to register and +876 ps to its outputs. ``make synth
+       SYNTH_TOP=gal_node`` fails at -32 ps from its node LLR ports through
+       the 32-lane compare of gal_node_prep, so the loop has no passing
+       figure in gal_node's first stage.
    * - DR10
      - A full decode is much shorter than planned, so the front end never hides
        behind it, and the search budget was miscounted.
@@ -128,8 +128,9 @@ that covers the finding, or says plainly that none exists yet.
      - ``make test-cons`` fails any build over 600 cycles (168 for the
        benchmark code) and ``make test-rrec`` measures 112 cycles for an
        AL16 fill. ``make test-top`` (search_bench, search_bench_default)
-       measures the 40-hypothesis search at 14,967 cycles at threshold 0 and
-       8,332 at the default threshold, against 36,000.
+       measures the 40-hypothesis search at 14,702 cycles at threshold 0 and
+       8,974 at the default threshold with the random memory, against
+       36,000.
    * - DR11
      - The whole design is far past what the layout flow routes in one run.
      - medium

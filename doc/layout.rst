@@ -109,7 +109,8 @@ The other units have not been routed. Their figures are from the stage logs.
      - clock tree with no hold violation, setup slack +105 ps after global
        routing, 6,565 violations after the first pass and 5,132 halfway
        through the second, stopped at 8.9 GB. A run of ``pnr-route`` from its
-       global route has not finished
+       global route was stopped at 70% of the first pass with 2,184
+       violations and 8.6 GB, to leave memory for a CI run
      - ``pnr UNIT=gal_srch``
    * - gal_sort
      - detailed routing, first pass

@@ -129,20 +129,20 @@ followed by ``make coverage``:
      - 307 of 307 (100%)
      - 209 of 211 (99.1%)
    * - tree
-     - 187 of 187 (100%)
-     - 140 of 144 (97.2%)
+     - 206 of 206 (100%)
+     - 142 of 146 (97.3%)
    * - node
-     - 384 of 384 (100%)
-     - 190 of 194 (97.9%)
+     - 397 of 397 (100%)
+     - 188 of 192 (97.9%)
    * - sort
      - 53 of 53 (100%)
      - 17 of 17 (100%)
    * - crc
-     - 259 of 259 (100%)
-     - 163 of 166 (98.2%)
+     - 275 of 275 (100%)
+     - 174 of 177 (98.3%)
    * - enc
-     - 369 of 373 (98.9%)
-     - 329 of 336 (97.9%)
+     - 386 of 388 (99.5%)
+     - 328 of 332 (98.8%)
    * - common
      - 25 of 25 (100%)
      - 58 of 59 (98.3%)
@@ -162,8 +162,8 @@ gal_host and gal_srch tasks are bounded at the depths given there. Each
 property and each helper invariant is also a concurrent assertion in the
 unit's bound checker. A task passes only on its own ``DONE (PASS)`` line.
 Tasks named in ``dv/formal/known_failures.txt`` are reported without failing
-the target. In the last run of ``make formal`` (1,106 s of wall time) 16
-tasks passed, and the two listed ones, the gal_sort slot and selection
+the target. In the last run of ``make formal`` (267 s of wall time, four
+jobs) 16 tasks passed, and the two listed ones, the gal_sort slot and selection
 checks, ran out of their 120 s bounds.
 
 Mutants
@@ -251,7 +251,7 @@ The verdicts of the equivalence proofs are read once
 ``mutants-eqy`` has ended, which ``.ci/run`` marks with the file named in
 ``MUTANT_EQY_DONE``.
 
-The figures below were measured on two cores (``taskset -c``) of an 8-core
+The figures below were measured on two cores (``taskset -c``) of a six-core
 machine that other jobs were loading, with an empty private ccache unless a
 warm one is named, so the processor times compare better than the wall times.
 
@@ -301,4 +301,18 @@ minutes: test 2,162 s (4,746 s user), formal 1,800 s and mutants-eqy 945 s
 beside it, and mutants 1,905 s (3,383 s user). That run reports more user
 time than two cores can give in its wall time, so some of its processes ran
 on other cores, and the figure understates a run held to two cores. Neither
-machine was idle. No full run has been made since.
+machine was idle.
+
+After the changes above, one full run was made on four cores of a six-core
+machine (``taskset -c 0-3``, ``JOBS=4``, empty HOME, cold build folder),
+with a synthesis and, for its first quarter hour, a layout run on the other
+two cores. It passed in 2,151 s. Its stages took, in wall and user time:
+test 1,910 s and 6,364 s, formal 2,149 s and 656 s, mutants 1,775 s and
+3,036 s, mutants-eqy 1,435 s and 1,344 s, elab 1,077 s and 149 s, lint 511 s
+and 62 s, and coverage 2 s. The proofs then ran one after another, so formal
+was the longest chain. They now run side by side (``FORMAL_JOBS``, which
+defaults to ``JOBS``), each through ``dv/formal/prove.sh``, and a proof that
+leaves no result line fails. ``make formal JOBS=4`` alone on the same four
+cores then took 267 s with the same verdicts. No full run has been made
+since that change, and none on two cores since the mutant rows were moved
+beside the test stage.

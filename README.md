@@ -7,9 +7,10 @@ blind-search jobs, and an uplink control encoder (N up to 1,024), behind
 AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
-Version 0.9. The release criteria are not met yet: no unit has a routed
-layout, gal_tree and gal_node have no passing timing figure, and the
-noise-only decode time misses its target (see the known issues).
+Version 0.9. The release criteria are not met yet: one unit (gal_dma) has a
+routed layout, gal_node misses 600 MHz alone by 32 ps, the whole design has
+not been synthesized, and the noise-only decode time misses its target (see
+the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -88,9 +89,9 @@ and writes 64 LLRs per cycle, a shape that no ASAP7 macro has.
 
 The CI command is `.ci/run`. It installs ccache with apt where the machine
 lacks it, and py3gpp 0.6.0 and NumPy with pip. It runs `test` with `lint`,
-`elab`, `formal` and `mutants-eqy` beside it, then `coverage` on the data of
-the test runs, then `mutants`. A stage that fails fails the run, and the
-later stages still run.
+`elab`, `formal`, `mutants-eqy` and `mutants` beside it, then `coverage` on
+the data of the test runs. A stage that fails fails the run, and the later
+stages still run.
 
 | target | what it runs |
 |---|---|
@@ -104,47 +105,59 @@ later stages still run.
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold |
 | `test-top-noise [NOISE_FRAMES=<n>]` | the top-level noise-time test with 200 noise frames per level unless given |
 | `synth [SYNTH_TOP=<module>]` | synthesis and pre-placement timing at the slow corner of the whole design or of one unit, with slack, cells and area per unit and the list-step loop stage by stage |
-| `pnr UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, and the table row of a finished run |
+| `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, detailed routing onward from a kept global route, and the table row of a finished run |
+| `gate-reset UNIT=<module>` | a unit's synthesized or routed netlist in Icarus from X through reset, failing on any control output that is not 0 or 1 |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
-ccache, Python 3 with NumPy and py3gpp 0.6.0. py3gpp 0.6.0 lacks N selection,
-pre-freezing, puncturing and shortening, rate recovery, parity-check bits,
-UCI segmentation and the channel interleaver, so the test side implements
-those from TS 38.212 in `dv/py/model_nr.py`, `dv/py/nr_polar.py` and
-`dv/py/enc_ref.py`. Test inputs that the project writes itself are in
-`dv/tests/cases/`, as the deliverable layout places them under `dv/`.
+ccache, Icarus Verilog, the OpenROAD flow, Python 3 with NumPy and py3gpp
+0.6.0. py3gpp 0.6.0 lacks N selection, pre-freezing, puncturing and
+shortening, rate recovery, parity-check bits, UCI segmentation and the
+channel interleaver, so the test side implements those from TS 38.212 in
+`dv/py/model_nr.py`, `dv/py/nr_polar.py` and `dv/py/enc_ref.py`. Test inputs
+that the project writes itself are in `dv/tests/cases/`, because the
+deliverable layout of the requirements, which comes after the paragraph that
+names `tests/cases/`, places the test-input folders under `dv/`. No file is
+taken from elsewhere, so there is no fixtures folder.
 
-A clean `.ci/run` of this tree, before its last two top-level tests
-(search_cover and search_abort_phases) and the last coverage-exclusion and
-engine-testbench changes, took 68 minutes on two cores (`taskset -c 0,1`,
-empty HOME): test 2,162 s with lint, elab, formal and mutants-eqy beside it,
-and mutants 1,905 s. The machine's other six cores were busy with other work
-during the run. A run of the tree with those two tests on the other six
-cores (`taskset -c 2-7`) beside it took 52 minutes, so the aim of 30 minutes
-on eight cores is not shown. Both runs passed test (475 and 477 tests, with
-`top.noise_time` listed), formal (15 proofs, three listed) and mutants-eqy
-(4 proofs), and failed coverage on exclusions that pointed at moved lines.
-`make coverage` on the six-core run's data with the corrected exclusions
-passes. In the two-core run every mutant row was killed or proved equivalent
-but M09 (waived). In the six-core run M37, which stalls the list engine, gave
-no test result within the 1,200 s allowed a row. The engine testbench's only
-bound on a stalled decode was then its 4,000,000-cycle simulation limit, and
-it now also fails a decode that gives no verdict within 20,000 cycles. With
-that, M37 is killed in 236 s (`make mutants MUTANT_ROWS=M37`).
+The last full `.ci/run` was made on four cores of a six-core machine
+(`taskset -c 0-3`, `JOBS=4`, empty HOME, cold build folder) while a
+synthesis and, for its first quarter hour, a layout run held the other two.
+It passed in 2,151 s (36 minutes): test 482 passed and 0 failed with
+`top.noise_time` listed, coverage passed, formal 16 passed with two listed,
+mutants-eqy proved 6 of 6, and mutants killed 32 of 38 rows with the other 6
+proved equivalent. The stages ran side by side as below, so the run took as
+long as its longest chain.
+
+| stage | wall | processor (user) |
+|---|---|---|
+| test, then coverage | 1,910 s and 2 s | 6,364 s |
+| formal | 2,149 s | 656 s |
+| mutants | 1,775 s | 3,036 s |
+| mutants-eqy | 1,435 s | 1,344 s |
+| elab | 1,077 s | 149 s |
+| lint | 511 s | 62 s |
+
+The proofs then ran one after another. They now run side by side
+(`FORMAL_JOBS`, which defaults to `JOBS`), and `make formal JOBS=4` alone on
+the same four cores took 267 s with the same verdicts, so the test stage is
+the longest chain. No full run has been made since that change. The machine
+has six cores, so the aim of 30 minutes on eight cores is not shown, and the
+run on two cores (at most 100 minutes) has not been repeated since the
+stages were rearranged. `doc/verification.rst` has the cost of each step.
 
 ## Measured results
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 390 cycles, 45 list steps | `test-engine` (bench) |
-| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 463 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 477 from the last LLR beat to the result write, 528 in the completion record (from dispatch) | `test-top` (decode_latency) |
-| list-step loop | 6 cycles budgeted | 4 cycles, 4.67 on average for SPC and 4.8 for TYPE3 steps | `test-engine` |
+| decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 417 cycles, 45 list steps | `test-engine` (bench) |
+| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 490 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 504 from the last LLR beat to the result write, 555 in the completion record (from dispatch) | `test-top` (decode_latency) |
+| list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,149 hits, 851 misses, 35,194 checks), a quarter of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
-| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 13,919 cycles with memory latency 1, 14,010 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 7,671 and 7,976. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
-| noise-only mean decode time, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.7%, 50.2% and 43.9% at E = 432, 864 and 1,728 over 200 noise frames per level (58.6%, 57.2% and 57.4% by completion-record cycles), no false hit | `test-top-noise` |
-| the same, short run in CI | at most 45% | 56.2%, 51.3% and 45.1% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
-| the same, list engine alone, engine start to verdict | at most 45% | 48.2%, 43.8% and 43.5% (seed 1), 53.1%, 43.7% and 42.3% (seed 2), 40 frames each | `test-engine` (noise) |
+| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,961 cycles with memory latency 1, 14,702 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 8,389 and 8,974. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
+| noise-only mean decode time, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit | `test-top-noise` |
+| the same, short run in CI | at most 45% | 53.8%, 47.1% and 48.7% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
+| the same, list engine alone, engine start to verdict | at most 45% | 46.8%, 42.6% and 46.2% (seed 1), 55.2%, 43.8% and 44.9% (seed 2), 40 frames each, against a full decode of 417 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16 | at most 45% | 40.1%, 35.7% and 35.6%, counted in list steps | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.158 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
@@ -152,26 +165,54 @@ that, M37 is killed in 236 s (`make mutants MUTANT_ROWS=M37`).
 | the same at the top level, E from 1,024 to 8,192, no memory latency | at most 600 cycles | 89 to 282 cycles | `test-top` (encode_latency) |
 | encoder output at E = 8,192 | 32 coded bits per cycle (plan) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
 | reads in flight on one large gather | 8 | 8 at memory latency 0, 40 and 100 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
-| line and branch coverage per unit | at least 90% | lines 98.9% to 100%, branch arms 97.2% to 100% in every unit, every cover point hit | `coverage` |
+| line and branch coverage per unit | at least 90% | lines 99.5% to 100%, branch arms 97.3% to 100% in every unit, every cover point hit | `coverage` |
 
 ### Timing and area of units alone
 
 Each unit is synthesized alone by `make synth SYNTH_TOP=<module>` at the slow
-corner with a 1,667 ps clock and the ports of `syn/constraint.sdc`. The whole
+corner with a 1,667 ps clock and the ports of `syn/constraint.sdc` (500 ps of
+every cycle outside the unit at each port). Area is the cell area. The whole
 design has not been synthesized (see the known issues).
 
-| unit | worst setup slack | cells | area (um2) | largest parts |
-|---|---|---|---|---|
-| gal_host | +465 ps | 35,167 | not recorded | |
-| gal_dma | +127 ps | 27,658 | 4,240 | gal_dma_rd 18,065, gal_dma_wr 3,314 |
-| gal_srch | +318 ps | 29,862 | not recorded | |
-| gal_rrec | +474 ps | 67,947 | 9,083 | root buffer flip-flops with their enables, 16-way read selection |
-| gal_cons | +816 ps | 65,090 | 10,900 | gal_cons_pi 26,775, gal_cons_rank 24,017 |
-| gal_tree | -55 ps (ports to gal_tree_fg), run stopped before the register paths | 776,047 | 88,100 | gal_tree_fg 467,730, eight LLR stage memories of 28,153 |
-| gal_node | -760 ps before its REP and parity stages were split, not timed since | 533,457 before the split | 63,000 | gal_node_prep 25,257 per path, gal_node_rep 16,350 per path |
-| gal_sort | +379 ps | 38,026 | not recorded | |
-| gal_crc | +313 ps before the abandonment rule and the report queue | 91,479 before them | not recorded | |
-| gal_enc | +514 ps | 111,912 | 13,700 | gal_enc_out 44,853, gal_enc_asm 27,678 |
+| unit | worst setup slack | worst path | cells | area (um2) | two largest parts |
+|---|---|---|---|---|---|
+| gal_host | +465 ps | write response valid to the 32-bit jobs-done count of gal_host_cpl | 35,167 | 5,249 | gal_host_cpl 1,116 um2, four gal_host_ring of about 400 um2 each |
+| gal_dma | +127 ps | | 27,658 | 4,240 | gal_dma_rd 18,065 cells, gal_dma_wr 3,314 cells |
+| gal_srch | +312 ps | ring abort input through gal_srch_hit to the job hit count | 29,862 | 4,343 | gal_srch_hit 2,135 um2, gal_srch_cand 897 um2 |
+| gal_rrec | +474 ps | root row read address to the first slot register | 67,947 | 9,083 | root buffer flip-flops with their enables, the 16-way read selection |
+| gal_cons | +816 ps | | 65,090 | 10,900 | gal_cons_pi 26,775 cells, gal_cons_rank 24,017 cells |
+| gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) |
+| gal_node | -32 ps | node LLR input through the magnitude, the 32-lane compare and its popcount to `prep_rank` in gal_node_prep | 575,969 | 68,014 | eight gal_node_prep of 3,564 um2, eight gal_node_rep of 2,033 um2 |
+| gal_sort | +379 ps | candidate input to the stage-1 beat counts | 36,836 | 4,535 | stage-1 pairwise compare and counts 2,819 um2, stage-3 compaction 635 um2 |
+| gal_crc | +281 ps | interleaver table input to a gal_crc_col register | 97,190 | 11,787 | gal_crc_path 5,047 um2 (gal_crc_abandon 613 of it), the 8-entry report queue 2,357 um2 |
+| gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells, gal_enc_load 23,184 cells |
+
+The gal_dma and gal_cons figures are from earlier runs. gal_cons has not
+changed since, and gal_dma only in that gal_dma_rd now computes two
+per-channel strobes outside its bookkeeping register block. The modules of
+gal_node's eight paths are synthesized once and instanced eight times
+(`syn/share_paths.tcl`), which takes its synthesis from 68 to about 12
+minutes without changing what is timed. The gal_tree figure is from the
+tree as it stands, with the parent level and row addresses of an f/g step
+registered in gal_tree_exec, and took about an hour with 2.7 GB at most.
+
+The list-step loop, stage by stage, as `syn/timing.tcl` prints it for each
+unit timed alone (a port stage includes the 500 ps port delay):
+
+| stage | unit | slack |
+|---|---|---|
+| node LLR ports to the first register | gal_node | -32 ps |
+| register to register | gal_node | +100 ps |
+| registers to the candidate ports | gal_node | +924 ps |
+| candidate ports to the stage-1 registers | gal_sort | +379 ps |
+| stage 1 to stage 2 | gal_sort | +774 ps |
+| stage 2 to the survivor registers | gal_sort | +782 ps |
+| survivor registers to the ports | gal_sort | +1,062 ps |
+| ports to the first register | gal_tree | +528 ps |
+| register to register (f/g stages, pointers, partial sums) | gal_tree | +284 ps |
+| registers to the node LLR ports | gal_tree | +876 ps |
+| ports to the first register | gal_crc | +281 ps |
+| registers to the ports | gal_crc | +895 ps |
 
 ## Layout
 
@@ -180,28 +221,27 @@ ASAP7 at 1,667 ps from the one config `syn/config.mk` and the one SDC
 `syn/constraint.sdc`, at the slow (WC) and fast (BC) corners. The SDC gives
 every data port a maximum delay of 500 ps and a minimum delay of 50 ps,
 referred to the clock pin of a register of the unit, because the units on
-both sides of a port hang on the same clock tree. After the flow,
-`syn/pnr_corners.tcl` writes the worst setup and hold slack at each corner,
-the unrouted nets, the cells, the core area and the utilization, and
-`syn/pnr_report.py` prints the unit's table row from that report, the
-router's DRC report and the stage logs. It exits non-zero on a missing
-report, an unparsed line, a DRC violation, an unrouted net or a negative
-slack.
+both sides of a port hang on the same clock tree. `syn/pnr_report.py` prints
+a unit's row from the run's reports and exits non-zero on a missing report,
+an unparsed line, a DRC violation, an unrouted net or a negative slack.
+`doc/layout.rst` has the runs in detail.
 
 Units past 40,000 cells at full size (gal_tree, gal_crc, gal_enc and gal_rrec)
 are laid out at a reduced build. `syn/config.mk` defines `GAL_PNR_REDUCED` for
 them in layout runs only, which lowers `DecLogNMax` in `rtl/gal_pkg.sv` from
 9 to 8 (N up to 256) and keeps `ListMax` = 8, `NodeMax` = 32 and
-`FgWidth` = 64. gal_sort is placed at 30% utilization and density 0.50
-because of its 582 ports.
+`FgWidth` = 64. gal_sort is placed at 50% utilization so that its cells fill
+the core.
 
-No unit has a routed layout yet.
+| unit | stage reached | setup slack WC / BC | hold slack WC / BC | DRC | unrouted nets | cells | core | utilization | make target |
+|---|---|---|---|---|---|---|---|---|---|
+| gal_dma | routed | +59 / +805 ps | +52 / +15 ps | 0 | 0 | 28,071 and 2 macros | 9,208 um2 | 47.5% | `pnr UNIT=gal_dma` (138 minutes, 8.4 GB) |
+| gal_srch | detailed routing, stopped twice for memory | +105 ps at WC after global routing, no hold violation after the clock tree. The first run was stopped in the second pass with 5,132 violations at 8.9 GB, and a second run from the same global route (`pnr-route`) at 70% of the first pass with 2,184 violations at 8.6 GB, both to give memory to other runs | | | | | | | `pnr UNIT=gal_srch`, then `pnr-route UNIT=gal_srch` |
+| gal_sort | detailed routing, first pass, stopped for memory at 9.4 GB | +223 ps at WC after global routing | no violation | none open at 20% of the first pass | | | | 30%, now set to 50% and not run since | `pnr UNIT=gal_sort` (under the SDC before port delays were referred to a register clock pin) |
 
-| unit | stage reached | figures | make target |
-|---|---|---|---|
-| gal_sort | detailed routing, first pass | after global routing setup slack +223 ps at WC, no hold violation, no overflow. The router's memory grew by about 0.35 GB per percent of its first pass with no violation open, and the run was stopped by the system at 9.4 GB | `pnr UNIT=gal_sort` |
-| gal_srch | detailed routing, second pass | clock tree with no hold violation, setup slack +105 ps after global routing, 6,565 violations after the first pass and 5,132 halfway through the second, stopped at 8.9 GB to free memory for CI runs | `pnr UNIT=gal_srch` |
-| gal_dma | clock tree synthesis, before the port delays were referred to a register clock pin | hold repair reached the buffer limit with -89 ps left | `pnr UNIT=gal_dma` |
+gal_dma was laid out from the tree before gal_dma_rd's two per-channel
+strobes were moved out of its bookkeeping register block, a change of form
+with the same logic. No other unit has been run.
 
 ## Known issues
 
@@ -209,72 +249,95 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
 - `top.noise_time` fails. With the default threshold and time counted from
-  LLRs resident to the verdict, noise-only decodes take 54.7% and 50.2% of a
-  full decode at E = 432 and 864 over 200 frames (`test-top-noise`), against
-  45%, and 43.9% at E = 1,728. No noise frame gave a hit. The list engine
-  alone comes closer (42% to 53%). A full decode at E = 432 takes 463 cycles
-  from LLRs resident to the verdict and 390 from the engine's start, so 73
-  cycles of schedule build and start hand-off come first, a fixed cost that
-  weighs more in a short decode. The model's figures (40.1%, 35.7%, 35.6%)
-  count list steps, while the RTL also spends about 8 cycles between nodes.
-  The rule was changed twice and the engine was made to run ahead of
-  gal_crc, and the target is still missed.
+  LLRs resident to the verdict, noise-only decodes take 54.8%, 50.4% and
+  46.4% of a full decode at E = 432, 864 and 1,728 over 200 frames
+  (`test-top-noise`), against 45%. No noise frame gave a hit. The list
+  engine alone comes closer (42.6% to 55.2% over 40 frames per level and
+  seed). A full decode at E = 432 takes 490 cycles from LLRs resident to the
+  verdict and 417 from the engine's start, so 73 cycles of schedule build
+  and start hand-off come first, a fixed cost that weighs more in a short
+  decode. The model's figures (40.1%, 35.7%, 35.6%) count list steps, while
+  the RTL also spends about 10 cycles between nodes. The rule was changed
+  twice, the engine was made to run ahead of gal_crc, and the one-cycle wait
+  that lets gal_tree's f/g stage start from registers added a cycle per
+  node. The target is still missed.
 - The error-rate gap with the default threshold is 0.203 dB and 0.213 dB at
   levels 8 and 16, within 0.05 dB of the 0.25 dB limit.
 - A clean frame decoded under an RNTI close in value to the sent one (within
   1 to 101) hits in 5 of 3,000 model trials, always with absolute metric 127.
   The abandonment rule does not reject these hits. A per-hit reliability
   metric is planned work.
-- Timing: gal_tree fails alone at -55 ps on a path from its ports into
-  gal_tree_fg (the root LLR read data through the lane selection and the
-  f and g functions), and its run was stopped before the register paths were
-  reported. gal_node failed at -760 ps (from the command register through the
-  parity-class lane mask and cost adds) and -516 ps (the REP codeword
-  metrics and their ranking). Both ranking paths now take a second cycle,
-  which adds one cycle to REP and parity-class nodes, and gal_node has not
-  been synthesized since. gal_crc was last timed before the abandonment rule
-  and the report queue. The list-step loop therefore has no stage-by-stage
-  figure.
+- Timing: gal_node fails alone at -32 ps from its node LLR ports
+  (500 ps of port delay) through the magnitude, the 32-lane compare and its
+  popcount to `prep_rank` in gal_node_prep, in all eight paths (-17 to -32
+  ps). Its earlier failures (-760 and -516 ps, the parity-class cost adds
+  and the REP ranking, and -868 ps on the LLR sums) are fixed by second
+  cycles, which make every node class but REP and the parity classes issue
+  one cycle later. A magnitude compare in ones' complement with the tie rule
+  taken from the signs, or a carry-save count, has not been tried. Four
+  gal_node runs were made, two of them to the end, so the miss is listed.
 - `make synth` of the whole design has not completed. Earlier runs stopped
   on the flow's memory-size check (fixed in `syn/config.mk`), on lack of
   memory at 7.9 GB before technology mapping, and after an hour in Yosys's
-  generic optimization. The synthesis of single units runs ABC once per
-  path instance, so gal_node took 68 minutes and gal_tree about 40.
-- Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer flip-flops
-  with their enable multiplexers (ASAP7 has no enable flip-flop) and the two
-  512-bit read selections, and the project has no clock-gate wrapper.
-  gal_node repeats its 32-lane compare and its REP ranking in each of the 8
-  paths. gal_crc copies the decided bits of every slot through survivor
-  multiplexers at every list step. gal_enc's output stage selects and
-  rotates all 1,024 codeword bits on every read. None of these is
-  restructured.
-- Layout: no unit is routed (see the layout table). gal_sort's detailed
-  router runs out of memory, for a reason not found. gal_dma has not been
-  run again since the port delays were referred to a register clock pin.
-  The reduced build shrinks only gal_tree and gal_rrec. `FgWidth` cannot be
-  reduced, because `FgLogWidth`, `FgChunkW`, `LlrRows`, `LlrRowW` and
-  `RootRowW` are fixed in the package and gal_tree_fg maps rows for a width
-  of 64. N = 128 leaves gal_tree_psum's chunk select with no bits. gal_crc
-  and gal_enc do not depend on `DecLogNMax`, and lowering `EncLogNMax` breaks
-  port widths in gal_enc_asm and gal_cons_rank, so they have no layout
-  config under 40,000 cells, nor has gal_cons (65,090 cells). At the
-  reduced build Verilator `-Wall` warns on gal_tree_exec's `cur_base`, and
-  gal_rrec's unit test has a directed N = 512 fill that fails.
+  generic optimization. It has not been run on an idle machine. The
+  per-path module sharing that shortened gal_node's synthesis has not been
+  tried on `gal_top`.
+- The synthesized netlist has not run a top-level test, because there is no
+  whole-design netlist. `make gate-reset` passes on the synthesized netlists
+  of gal_host, gal_srch, gal_cons and gal_sort, and fails on gal_dma, routed
+  and synthesized: `m_axi_wlast` and the three `*_wr_rsp_err` outputs are X
+  after reset, because the W register slice and the write response FIFOs
+  hold data that is not reset, although their valid outputs are 0. It is not
+  part of `make test`.
+- Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer
+  flip-flops with their enable multiplexers (ASAP7 has no enable flip-flop)
+  and the two 512-bit read selections, and the project has no clock-gate
+  wrapper. gal_node keeps its 32-lane compare and its REP ranking in each of
+  the 8 paths because the paths evaluate in lockstep. One shared array would
+  add 7 cycles to every rate-1, parity-class and REP node. gal_crc's report
+  queue stores group counts and ranks (up to 928 flip-flops) that could be
+  derived after the queue, at the cost of the popcount in the sequencer's
+  path, and its 1,344 decided-bit row flip-flops stay outside the RAM
+  wrapper because all eight slots write a row in the same cycle. gal_enc's
+  1,024-bit buffer select, sub-block interleaver and lane crossbar stay, and
+  its 1,024-bit frozen mask is in flip-flops because the RAM wrapper maps
+  only arrays over 4,096 bits to macros.
+- Layout: one unit (gal_dma) is routed. gal_sort's detailed router does not
+  fail on violations (none open at 20% of its first pass) but grows past
+  9 GB. It carries 2.4 times gal_srch's global-route wire for about the same
+  cell area, because stage 1 compares all 32 metrics pairwise straight from
+  the ports, so each of the 384 metric bits drives 31 comparators, and at
+  30% utilization its cells filled only 60% of the core. The core is now set
+  to 50% utilization and has not been run. The reduced build shrinks only
+  gal_tree and gal_rrec. `FgWidth` cannot be reduced, because `FgLogWidth`,
+  `FgChunkW`, `LlrRows`, `LlrRowW` and `RootRowW` are fixed in the package
+  and gal_tree_fg maps rows for a width of 64. N = 128 leaves
+  gal_tree_psum's chunk select with no bits. gal_crc and gal_enc do not
+  depend on `DecLogNMax`, and lowering `EncLogNMax` breaks port widths in
+  gal_enc_asm and gal_cons_rank, so they have no layout config under 40,000
+  cells, nor has gal_cons (65,090 cells). At the reduced build Verilator
+  `-Wall` warns on gal_tree_exec's `cur_base`, and gal_rrec's unit test has
+  a directed N = 512 fill that fails.
 - Proofs: the gal_sort slot and selection checks (`formal_sort_slots`,
-  `formal_sort_selection`) are not decided by k-induction in 120 s, and the
-  gal_srch job-count check (`formal_srch_jobs`) reaches step 22 of 24 in its
-  600 s. The same properties are checked in simulation by the bound checkers.
-  The gal_dma_rd release and data proofs are bounded at depth 8, short of the
-  buffer being full.
-- Mutants: M09 (the winner loop of gal_crc_path) survives and is waived
-  without a proof, because its eqy proof no longer finishes. On two jobs it
-  cleared about 600 of its 3,892 partitions in 15 minutes.
-- Lines and branch arms that no test reaches are listed in
-  `build/cov/uncovered.txt` by `make coverage`: 4 lines and 22 branch arms,
-  among them gal_enc_out's abort during the pad state, stalls of gal_enc's
-  event queue, and not-taken arms of comparisons in gal_node_rep and
-  gal_cons_rank.
+  `formal_sort_selection`) are not decided in their 120 s bounds. Helper
+  lemmas, abc pdr and a 16-candidate copy with 4-bit metrics did not decide
+  them either (`dv/formal/README.md`). The same properties are checked in
+  simulation by gal_sort_chk. The gal_dma_rd release and data proofs are
+  bounded at depth 10, which reaches a full read buffer but not eight reads
+  open at once.
+- gal_tree_chk's check that a drain leaves no f/g operation in flight
+  watches gal_tree_fg's two stages, not the one-cycle wait of an operation in
+  gal_tree_exec, which a stop or abort drops.
+- Coverage: lines and branch arms that no test reaches are listed in
+  `build/cov/uncovered.txt` by `make coverage`. The stall arms of gal_enc's
+  event queue are excluded on an argument about timing (a fifth event would
+  need the next job's first event within 5 cycles of an abort, and it takes
+  at least 6), which a pipeline change could break.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
-- `make elab` passes with two slang warnings on block-local temporaries in
-  gal_dma_rd's bookkeeping block.
+- CI time: the run on two cores (`taskset -c 0,1`) has not been measured
+  since the mutant rows were moved beside the test stage, and the earlier
+  two-core figure of 68 minutes is not valid, because that run used more
+  processor time than two cores give. The aim of 30 minutes on eight cores
+  is not shown on this six-core machine, where the last full run took 36
+  minutes on four cores before the proofs were run side by side.
