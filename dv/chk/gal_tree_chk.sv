@@ -21,7 +21,7 @@ module gal_tree_chk
     input logic                         stop_seen,
     input logic                         tree_node_flush,
     input logic           [ListMax-1:0] slot_valid_q,
-    input logic           [        1:0] fg_stage_valid
+    input logic           [        3:0] fg_stage_valid
 );
 
   // cycles from a stop to the decode's end, as given in the decoder chapter
@@ -112,7 +112,7 @@ module gal_tree_chk
   assert property (@(posedge clk) disable iff (!rst_n) stop_age_q <= StopEndMax)
   else $error("gal_tree_chk: decode still open %0d cycles after a stop", stop_age_q);
 
-  // the drain leaves no f/g operation of the ended decode in flight
+  // the drain leaves no f/g operation of the ended decode in flight, waiting or issued
   logic [1:0] fg_idle_history_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,5 +171,7 @@ bind gal_tree gal_tree_chk u_tree_chk (
     .stop_seen                (u_exec.stop_seen),
     .tree_node_flush          (tree_node_flush),
     .slot_valid_q             (slot_valid_q),
-    .fg_stage_valid           ({u_fg.s1_valid_q, u_fg.s2_valid_q})
+    .fg_stage_valid           ({
+      u_exec.op_issue_valid_q, u_exec.exec_fg_op_valid, u_fg.s1_valid_q, u_fg.s2_valid_q
+    })
 );

@@ -152,7 +152,7 @@ stages were rearranged. `doc/verification.rst` has the cost of each step.
 | decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 417 cycles, 45 list steps | `test-engine` (bench) |
 | the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 490 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 504 from the last LLR beat to the result write, 555 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
-| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,149 hits, 851 misses, 35,194 checks), a quarter of them decoded with the default abandonment threshold | `test-top-3000` |
+| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,142 hits, 858 misses, 35,138 checks), a quarter of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
 | blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,961 cycles with memory latency 1, 14,702 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 8,389 and 8,974. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
 | noise-only mean decode time, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit | `test-top-noise` |
@@ -325,9 +325,6 @@ and `dv/formal/known_failures.txt`.
   simulation by gal_sort_chk. The gal_dma_rd release and data proofs are
   bounded at depth 10, which reaches a full read buffer but not eight reads
   open at once.
-- gal_tree_chk's check that a drain leaves no f/g operation in flight
-  watches gal_tree_fg's two stages, not the one-cycle wait of an operation in
-  gal_tree_exec, which a stop or abort drops.
 - Coverage: lines and branch arms that no test reaches are listed in
   `build/cov/uncovered.txt` by `make coverage`. The stall arms of gal_enc's
   event queue are excluded on an argument about timing (a fifth event would
