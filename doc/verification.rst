@@ -310,9 +310,15 @@ two cores. It passed in 2,151 s. Its stages took, in wall and user time:
 test 1,910 s and 6,364 s, formal 2,149 s and 656 s, mutants 1,775 s and
 3,036 s, mutants-eqy 1,435 s and 1,344 s, elab 1,077 s and 149 s, lint 511 s
 and 62 s, and coverage 2 s. The proofs then ran one after another, so formal
-was the longest chain. They now run side by side (``FORMAL_JOBS``, which
-defaults to ``JOBS``), each through ``dv/formal/prove.sh``, and a proof that
-leaves no result line fails. ``make formal JOBS=4`` alone on the same four
-cores then took 267 s with the same verdicts. No full run has been made
-since that change, and none on two cores since the mutant rows were moved
+was the longest chain. ``make formal`` can run them side by side
+(``FORMAL_JOBS``, which defaults to ``JOBS``), each through
+``dv/formal/prove.sh``, and a proof that leaves no result line fails.
+``make formal JOBS=4`` alone on the same four cores took 267 s with the same
+verdicts. A second full run, on all six cores with the proofs side by side,
+took 1,379 s and failed only in formal: gal_sort's rule proof and the
+gal_dma_rd release and data proofs ran out of their 600 s wall-clock bounds
+while the test stage held the cores (the rule proof takes 78 s alone). Its
+test stage passed in 1,372 s. ``.ci/run`` now sets ``FORMAL_JOBS=1``, as in
+the passing run, and those three bounds are 1,500 s. No full run has been
+made of that change, and none on two cores since the mutant rows were moved
 beside the test stage.

@@ -19,7 +19,7 @@ data: mode bmc
 data: depth 10
 cover: mode cover
 cover: depth 12
-timeout 600
+timeout 1500
 multiclock off
 
 [engines]

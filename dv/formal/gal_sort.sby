@@ -6,7 +6,7 @@ selection
 [options]
 mode prove
 depth 5
-rule: timeout 600
+rule: timeout 1500
 slots: timeout 120
 selection: timeout 120
 multiclock off

@@ -137,13 +137,20 @@ long as its longest chain.
 | elab | 1,077 s | 149 s |
 | lint | 511 s | 62 s |
 
-The proofs then ran one after another. They now run side by side
-(`FORMAL_JOBS`, which defaults to `JOBS`), and `make formal JOBS=4` alone on
-the same four cores took 267 s with the same verdicts, so the test stage is
-the longest chain. No full run has been made since that change. The machine
-has six cores, so the aim of 30 minutes on eight cores is not shown, and the
-run on two cores (at most 100 minutes) has not been repeated since the
-stages were rearranged. `doc/verification.rst` has the cost of each step.
+`make formal` can run its proofs side by side (`FORMAL_JOBS`, `JOBS` unless
+given), and alone on the same four cores it took 267 s that way. A second
+full run on all six cores with the proofs side by side took 1,379 s (23
+minutes) and failed: test passed (482 and 0, in 1,372 s) and every other
+stage passed, but gal_sort's rule proof and the gal_dma_rd release and data
+proofs ran out of their 600 s bounds. These bounds are wall-clock time, and
+beside the test stage each proof got a small share of a core (the rule
+proof takes 78 s alone). `.ci/run` therefore runs the proofs one at a time
+again, as in the passing run, and those three bounds are now 1,500 s, as
+the gal_srch tasks already had. No full run has been made of that change.
+The machine has six cores, so the aim of 30 minutes on eight cores is not
+shown, and the run on two cores (at most 100 minutes) has not been repeated
+since the stages were rearranged. `doc/verification.rst` has the cost of
+each step.
 
 ## Measured results
 
@@ -336,5 +343,7 @@ and `dv/formal/known_failures.txt`.
   since the mutant rows were moved beside the test stage, and the earlier
   two-core figure of 68 minutes is not valid, because that run used more
   processor time than two cores give. The aim of 30 minutes on eight cores
-  is not shown on this six-core machine, where the last full run took 36
-  minutes on four cores before the proofs were run side by side.
+  is not shown on this six-core machine, where the last passing full run
+  took 36 minutes on four cores. Run beside the test stage, the proofs
+  overrun wall-clock bounds that they meet alone, so CI runs them one at a
+  time, and that stage (2,149 s in the passing run) is the longest chain.

@@ -38,9 +38,10 @@ in the checker.
 | `srch:writes` | BMC, 24 | abc bmc3 | no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
 | `srch:cover` | cover, 24 | smtbmc boolector | a job that completes with one hit is reached |
 
-The tasks run side by side, `FORMAL_JOBS` at a time (`JOBS` unless given).
-`make formal JOBS=4` on four cores of the six-core machine took 267 s of wall
-time. An earlier run of the tasks one after another, with the machine's
+The tasks run side by side, `FORMAL_JOBS` at a time (`JOBS` unless given),
+and `.ci/run` runs them one at a time because their bounds are wall-clock
+time and the test stage runs beside them. `make formal JOBS=4` on four cores
+of the otherwise idle six-core machine took 267 s of wall time. An earlier run of the tasks one after another, with the machine's
 other cores busy, took 1,106 s. The two known failures spend their full
 bounds (244 s) and gal_sort's rule proof took 119 s. The gal_srch tasks took
 129 s (held), 180 s (buffers), 5 s (jobs), 133 s (writes) and 43 s (cover).
