@@ -205,10 +205,11 @@ and a simulation that does not finish.
 writes a testbench that holds ``rst_n`` low for four clock cycles with every
 other input at 0, releases it, and samples the outputs in the middle of each
 of the next 64 cycles. The cells are the platform's RVT models and
-``empty.v``. The RAM macros are plain Verilog models in
-``dv/gate/gal_gate_macros.v``, because Icarus cannot parse the SystemVerilog
-models in ``rtl/common/macros``. They return X after a cycle without a read,
-as those do. Icarus warns that it ignores three ``ifnone`` paths in the
+``empty.v``. The RAM macros are the wrappers in ``rtl/common/macros`` over
+plain Verilog copies of their two behavioural models
+(``dv/gate/gal_gate_macros.v``), because Icarus cannot parse the instance
+count that the project's models keep in a package. The copies return X
+after a cycle without a read, as those do. Icarus warns that it ignores three ``ifnone`` paths in the
 specify block of DFFASRHQNx1. No SDF is loaded, so the warning does not
 affect the function.
 

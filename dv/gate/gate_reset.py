@@ -17,6 +17,8 @@ CELL_MODELS = (
     "empty.v",
 )
 MACRO_MODELS = Path(__file__).resolve().parent / "gal_gate_macros.v"
+MACRO_WRAPPERS = sorted((Path(__file__).resolve().parents[2] / "rtl" / "common" / "macros")
+                        .glob("fake*.sv"))
 
 PORT_DECL = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);")
 RESULT_LINE = re.compile(r"^(XCTRL|XDATA|DONE) (.*)$")
@@ -144,6 +146,8 @@ def main():
         if not args.netlist.is_file():
             raise GateError(f"missing netlist {args.netlist}")
         models = [args.cells / name for name in CELL_MODELS]
+        if not MACRO_WRAPPERS:
+            raise GateError("no macro wrappers in rtl/common/macros")
         for model in models + [MACRO_MODELS]:
             if not model.is_file():
                 raise GateError(f"missing cell model {model}")
@@ -154,10 +158,9 @@ def main():
         write_testbench(testbench, args.unit, ports, args.reset_cycles, args.cycles)
 
         image = args.out / "gate.vvp"
+        sources = models + [MACRO_MODELS] + MACRO_WRAPPERS + [args.netlist, testbench]
         run(["iverilog", "-g2012", "-o", str(image), "-s", "gal_gate_reset_tb"]
-            + [str(model) for model in models] + [str(MACRO_MODELS), str(args.netlist),
-                                                  str(testbench)],
-            args.out / "iverilog.txt")
+            + [str(source) for source in sources], args.out / "iverilog.txt")
         sim_log = args.out / "vvp.txt"
         run(["vvp", "-n", str(image)], sim_log)
 
