@@ -309,6 +309,8 @@ module gal_crc_path
   logic node_done_q;
   logic [PmW-1:0] best_metric;
   logic [RelW-1:0] best_rel;
+  logic [CrcChunks-1:0][SlotIdxW-1:0] winner_row;
+  logic [CrcLanes-1:0] winner_open;
   logic test_valid;
   logic test_stop;
   logic test_rule;
@@ -318,10 +320,14 @@ module gal_crc_path
   always_comb begin
     best_metric = '0;
     best_rel = '0;
+    winner_row = '0;
+    winner_open = '0;
     for (int s = 0; s < ListMax; s++) begin
       if (winner[s]) begin
         best_metric = best_metric | slot_q[s].metric;
         best_rel = best_rel | slot_q[s].rel;
+        winner_row = winner_row | slot_q[s].chunk_row;
+        winner_open = winner_open | slot_q[s].open_bits;
       end
     end
   end
@@ -368,19 +374,6 @@ module gal_crc_path
   assign path_stop_rule = path_stop && test_rule;
 
   gal_crc_winner_t end_winner;
-  logic [CrcChunks-1:0][SlotIdxW-1:0] winner_row;
-  logic [CrcLanes-1:0] winner_open;
-
-  always_comb begin
-    winner_row  = '0;
-    winner_open = '0;
-    for (int s = 0; s < ListMax; s++) begin
-      if (winner[s]) begin
-        winner_row  = winner_row | slot_q[s].chunk_row;
-        winner_open = winner_open | slot_q[s].open_bits;
-      end
-    end
-  end
 
   always_comb begin
     end_winner = '0;
