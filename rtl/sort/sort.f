@@ -1,1 +1,2 @@
+gal_sort_core.sv
 gal_sort.sv
