@@ -154,17 +154,21 @@ Proofs
 
 ``make formal`` runs the SymbiYosys tasks described in
 ``dv/formal/README.md``: the selection rule of gal_sort at full size by
-k-induction, the read-buffer page and in-flight rules of gal_dma_rd, the
-ring, dispatch and completion-ring rules of gal_host, and the hand-shake,
-buffer, job and write rules of gal_srch. The gal_srch job count is proved by
-k-induction with helper invariants on the job table, and the other gal_dma_rd,
-gal_host and gal_srch tasks are bounded at the depths given there. Each
-property and each helper invariant is also a concurrent assertion in the
-unit's bound checker. A task passes only on its own ``DONE (PASS)`` line.
-Tasks named in ``dv/formal/known_failures.txt`` are reported without failing
-the target. In the last run of ``make formal`` (267 s of wall time, four
-jobs) 16 tasks passed, and the two listed ones, the gal_sort slot and selection
-checks, ran out of their 120 s bounds.
+k-induction, its slot and selection properties on two small instances of its
+core (L = 2 with 8 candidates and L = 4 with 16), the read-buffer page and
+in-flight rules of gal_dma_rd, the ring, dispatch and completion-ring rules of
+gal_host, and the hand-shake, buffer, job and write rules of gal_srch. The
+gal_srch job count is proved by k-induction with helper invariants on the job
+table, and the other gal_dma_rd, gal_host and gal_srch tasks are bounded at
+the depths given there. Each property and each helper invariant is also a
+concurrent assertion in the unit's bound checker. A task passes only on its
+own ``DONE (PASS)`` line. Tasks named in ``dv/formal/known_failures.txt`` are
+reported without failing the target. In the last run of ``make formal`` (267 s
+of wall time, four jobs) 16 tasks passed, and the two listed ones, the
+gal_sort slot and selection checks at full size, ran out of their 120 s
+bounds. The small-instance tasks have replaced those two. At L = 2 both are
+decided, by BMC runs of depth 5 that cover every input sequence because
+gal_sort is a feed-forward pipeline, and at L = 4 both are listed.
 
 Mutants
 -------

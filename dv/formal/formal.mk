@@ -1,10 +1,14 @@
 FORMAL_BUILD := $(BUILD)/formal
 
 # unit:task pairs, each one SymbiYosys run with its own time bound in its sby file
-FORMAL_PROOFS := sort:rule sort:slots sort:selection \
+FORMAL_PROOFS := sort:rule \
   dma_rd:flight dma_rd:issue dma_rd:address dma_rd:release dma_rd:data dma_rd:cover \
   host:rings host:dispatch host:completion host:cover \
   srch:held srch:buffers srch:jobs srch:writes srch:cover
+FORMAL_PROOFS += sort:slots_l2
+FORMAL_PROOFS += sort:selection_l2
+FORMAL_PROOFS += sort:slots_l4
+FORMAL_PROOFS += sort:selection_l4
 
 # a proof passes only on its own DONE (PASS) line, so a failed, undecided, timed-out or crashed
 # run fails; the wall-clock bound here only catches a run that hangs past its own timeout

@@ -325,10 +325,11 @@ and `dv/formal/known_failures.txt`.
   cells, nor has gal_cons (65,090 cells). At the reduced build Verilator
   `-Wall` warns on gal_tree_exec's `cur_base`, and gal_rrec's unit test has
   a directed N = 512 fill that fails.
-- Proofs: the gal_sort slot and selection checks (`formal_sort_slots`,
-  `formal_sort_selection`) are not decided in their 120 s bounds. Helper
-  lemmas, abc pdr and a 16-candidate copy with 4-bit metrics did not decide
-  them either (`dv/formal/README.md`). The same properties are checked in
+- Proofs: the gal_sort slot and selection checks are proved only on a small
+  instance of its core (L = 2, 8 candidates). At L = 4 with 16 candidates
+  (`formal_sort_slots_l4`, `formal_sort_selection_l4`) they are not decided
+  in their 120 s bounds, and at the package sizes they are not proved at
+  all (`dv/formal/README.md`). The same properties are checked in
   simulation by gal_sort_chk. The gal_dma_rd release and data proofs are
   bounded at depth 10, which reaches a full read buffer but not eight reads
   open at once.

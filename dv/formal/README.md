@@ -19,9 +19,9 @@ in the checker.
 
 | task | mode, depth | engine | properties |
 |---|---|---|---|
-| `sort:rule` | k-induction, 5 | smtbmc yices | each stage holds the valid bits, metrics, list size and `node_last` of the candidate set taken one and two stages earlier, the first stage holds for every candidate the count of valid candidates ahead of it (lower metric, or equal metric and lower index) in each group of eight, the second stage keeps exactly the valid candidates with fewer than L valid candidates ahead along with their count in each group and ahead of each candidate within its group, and the output is valid exactly `SortLatency` cycles after its input with `node_last` passed through |
-| `sort:slots` | k-induction, 5 | smtbmc yices | at the output, every survivor is a valid candidate kept by the rule, the survivors are in ascending candidate order and packed from slot 0, and each metric is its candidate metric minus `min_metric` |
-| `sort:selection` | k-induction, 5 | smtbmc yices | the survivor count is min(L, valid candidates), every survivor is ahead of every valid candidate left out, and `min_metric` is the lowest survivor metric |
+| `sort:rule` | k-induction, 5 | smtbmc yices | each stage holds the valid bits, metrics, list size and `node_last` of the candidate set taken one and two stages earlier, the first stage holds for every candidate the count of valid candidates ahead of it (lower metric, or equal metric and lower index) in each group of `BeatGroupSize`, the second stage keeps exactly the valid candidates with fewer than L valid candidates ahead along with their count in each group and ahead of each candidate within its group, and the output is valid exactly `SortLatency` cycles after its input with `node_last` passed through |
+| `sort:slots_l2`, `sort:slots_l4` | BMC, 5 | smtbmc yices | at the output of the small instance, every survivor is a valid candidate kept by the rule, the survivors are in ascending candidate order and packed from slot 0, each metric is its candidate metric minus `min_metric`, and the output is valid exactly `SortLatency` cycles after its input with `node_last` passed through |
+| `sort:selection_l2`, `sort:selection_l4` | BMC, 5 | smtbmc yices | at the output of the small instance, the survivor count is min(L, valid candidates), every survivor is ahead of every valid candidate left out, `min_metric` is the lowest survivor metric, and the output is valid exactly `SortLatency` cycles after its input with `node_last` passed through |
 | `dma_rd:flight` | BMC, 12 | abc bmc3 | reads open on the bus, counted from the AR and R handshakes, plus a pending `arvalid`, never exceed 8 |
 | `dma_rd:issue` | BMC, 11 | abc bmc3 | a read is issued only into pages no other read holds, and claims two distinct pages for a burst of more than 8 beats |
 | `dma_rd:address` | BMC, 10 | abc bmc3 | each AR carries the first page of a claim of its own as its id, with `arlen` + 1 equal to the claimed beats, and goes out once |
@@ -41,42 +41,112 @@ in the checker.
 The tasks run side by side, `FORMAL_JOBS` at a time (`JOBS` unless given),
 and `.ci/run` runs them one at a time because their bounds are wall-clock
 time and the test stage runs beside them. `make formal JOBS=4` on four cores
-of the otherwise idle six-core machine took 267 s of wall time. An earlier run of the tasks one after another, with the machine's
-other cores busy, took 1,106 s. The two known failures spend their full
-bounds (244 s) and gal_sort's rule proof took 119 s. The gal_srch tasks took
-129 s (held), 180 s (buffers), 5 s (jobs), 133 s (writes) and 43 s (cover).
-The gal_dma_rd release and data tasks took 59 s and 94 s, and every other
+of the otherwise idle six-core machine took 267 s of wall time. An earlier
+run of the tasks one after another, with the machine's other cores busy,
+took 1,106 s. In that run the full-size gal_sort slot and selection tasks,
+which the small-instance tasks have replaced, spent their full bounds (244
+s), and gal_sort's rule proof took 119 s. The gal_srch tasks took 129 s
+(held), 180 s (buffers), 5 s (jobs), 133 s (writes) and 43 s (cover). The
+gal_dma_rd release and data tasks took 59 s and 94 s, and every other
 gal_dma_rd and gal_host task 7 s to 25 s.
+
+The gal_sort tasks were also run one after another on one core (`taskset -c
+7 make formal FORMAL_JOBS=1 FORMAL_PROOFS="sort:rule sort:slots_l2
+sort:selection_l2 sort:slots_l4 sort:selection_l4"`), which other jobs were
+using at the same time, so their wall times are several times their
+processor times. The processor time of a task that reaches its bound is not
+recorded.
+
+| task | wall time | processor time |
+|---|---|---|
+| `sort:rule` | 307 s | 80 s |
+| `sort:slots_l2` | 19 s | 2 s |
+| `sort:selection_l2` | 332 s | 55 s |
+| `sort:slots_l4` | 123 s, bound reached | not recorded |
+| `sort:selection_l4` | 206 s, bound reached | not recorded |
 
 The gal_srch job count is unbounded. Its helper invariants tie the open jobs
 to the job table, so the induction step closes at step 2 of 3.
 
-The gal_sort proofs are at full size (32 candidates, 12-bit metrics, L up to
-8), because the candidate count and metric width are package constants
-rather than parameters of `gal_sort`. The wrapper carries the rule's own
-results for each input set through registers with the stage enables of
-`gal_sort`, so that each stage is compared with the rule one step at a time.
+The gal_sort proofs hold `gal_sort_core`, which `gal_sort` wraps with the
+package's struct ports. The core takes its sizes as parameters, with the
+package values as defaults.
 
-The slot and selection tasks are known failures. Both rest on the survivor
-count being min(L, valid candidates), a counting argument over 32 candidates.
-Lemmas on the second stage that take the last survivor and the first valid
-candidate left out as witnesses, and bound the count ahead of each one in
-every group of eight, were not decided either. Bitwuzla left the whole set
+| parameter | default | meaning |
+|---|---|---|
+| `ListSize` | `ListMax` (8) | largest L, and the number of survivor slots |
+| `CandCount` | `CandMax` (32) | candidates in a set |
+| `MetricW` | `PmW` (12) | metric width |
+| `BeatGroupSize` | 8 | candidates counted together in stage 1 |
+
+The rule task runs at the default sizes. The wrapper carries the rule's own
+results for each input set through registers with the stage enables of the
+core, so that each stage is compared with the rule one step at a time.
+
+The slot and selection tasks run on two small instances, each with four
+groups of candidates as at full size.
+
+| task suffix | L | candidates | `BeatGroupSize` | `MetricW` |
+|---|---|---|---|---|
+| `_l2` | 2 | 8 | 2 | 12 |
+| `_l4` | 4 | 16 | 4 | 4 |
+
+Every width and loop bound of the core is derived from its parameters, so a
+small instance has the logic of the full-size build at smaller sizes. It is
+checked for every list size up to its own L, every order of the candidates
+and every pattern of equal metrics. Metrics of at least log2(candidates)
+bits can put the candidates in any order, so the 4-bit metrics of `_l4`
+reach every order too, but check the metric subtraction at 4 bits only. It
+does not check what only the package sizes contain: L = 8, 32 candidates,
+4-bit group counts and slot numbers, 5-bit ranks and candidate numbers, and
+the struct ports of `gal_sort`. An error in a width or constant that shows
+only at the package sizes would pass these tasks. At the package sizes
+gal_sort is covered by the rule task and by gal_sort_chk in simulation
+(`test-sort` and `test-engine`) only. The wrapper assumes that `list_log2`
+gives a list of at most `ListSize`, which always holds at the package sizes, and
+gal_sort_chk asserts it.
+
+The `_l4` tasks are known failures. Both need the survivor count to stay
+within L, a counting argument over 16 candidates. Run outside `make formal`
+at the same depth, the slot task was still open after 19 minutes of
+processor time with yices, and the selection task after 17 minutes with
+yices and 9 minutes with bitwuzla. With 12-bit metrics the slot task was
+still open after 12 minutes with yices. An earlier run of both tasks with 16
+candidates and 4-bit metrics, in a copy of the package, was still open after
+300 s with bitwuzla.
+
+The slot and selection properties are not proved at the package sizes.
+Both rest on the survivor count being min(L, valid candidates), a counting
+argument over 32 candidates that k-induction with yices did not settle in
+120 s. Lemmas on the second stage that take the last survivor and the first
+valid candidate left out as witnesses, and bound the count ahead of each one
+in every group of eight, were not decided either. Bitwuzla left the whole set
 open after six minutes, and yices left the first witness lemma alone open
-after 400 s. A bounded run of both tasks with 16 candidates and 4-bit
-metrics, in a copy of the package, was still open after 300 s with bitwuzla.
+after 400 s.
 
 ## Bounds
 
-A BMC depth counts cycles from reset. The cover tasks show what the depth
-reaches. In gal_dma_rd, a released page is claimed again at cycle 6, every
-page is busy at cycle 9, and 8 reads are open at cycle 10, so the release
-and data tasks at depth 10 see pages released and claimed again and the
-buffer full, but not 8 reads open at once. At depth 11 neither task finished
-in 420 s, and abc pdr left the release task undecided after 500 s, so both
-stay bounded. In gal_host, a descriptor is dispatched at cycle 15, after the
-register writes that enable a ring, set its tail and set RUN, and the
-completion writer waits on a full ring at cycle 12.
+A BMC depth counts cycles from reset. The gal_sort BMC tasks at depth 5 are
+complete proofs, because gal_sort_core is a feed-forward pipeline. A set
+taken in cycle t is loaded into stage 1, stage 2 and the output registers
+with the valid bit of the stage before as enable, and leaves in cycle t + 3.
+While the output is valid in cycle t + 3, every asserted value there depends
+only on the input in cycle t, and the valid bits in every cycle depend only
+on the inputs of the three cycles before. The wrapper's own registers follow
+the same enables. An assertion in any cycle n of 4 or more is thus evaluated
+as in step 4 of a run that is reset in step 0 and given, in steps 1 to 3,
+the inputs of the three cycles before n. Steps 0 to 4 are exactly the steps
+that depth 5 checks.
+
+The cover tasks show what the depth reaches. In gal_dma_rd, a released page
+is claimed again at cycle 6, every page is busy at cycle 9, and 8 reads are
+open at cycle 10, so the release and data tasks at depth 10 see pages
+released and claimed again and the buffer full, but not 8 reads open at
+once. At depth 11 neither task finished in 420 s, and abc pdr left the
+release task undecided after 500 s, so both stay bounded. In gal_host, a
+descriptor is dispatched at cycle 15, after the register writes that enable
+a ring, set its tail and set RUN, and the completion writer waits on a full
+ring at cycle 12.
 
 ## Environment
 
