@@ -12,7 +12,9 @@ module gal_node_chk
     input gal_node_bits_t                            node_crc_bits,
     input gal_node_cmd_t                             cmd_q,
     input logic           [ListMax-1:0]              valid_q,
-    input logic           [ListMax-1:0][    PmW-1:0] pm_q
+    input logic           [ListMax-1:0][    PmW-1:0] pm_q,
+    input logic                                      prep_valid_q,
+    input logic                                      issue_first
 );
 
   function automatic logic [NodeMax-1:0] polar_transform(input logic [NodeMax-1:0] bits);
@@ -111,6 +113,10 @@ module gal_node_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       node_sort_cand_valid |-> ##SortLatency sort_eng_surv_valid);
 
+  // the rate-1 flip order reads the rank register, which loads in the cycle after a beat
+  a_rank_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_first |-> !prep_valid_q);
+
   // a node's bits follow its codeword by one cycle
   a_bits_follow_x :
   assert property (@(posedge clk) disable iff (!rst_n) node_tree_x_valid |=> node_crc_bits_valid);
@@ -137,5 +143,7 @@ bind gal_node gal_node_chk u_node_chk (
     .node_crc_bits       (node_crc_bits),
     .cmd_q               (cmd_q),
     .valid_q             (valid_q),
-    .pm_q                (pm_q)
+    .pm_q                (pm_q),
+    .prep_valid_q        (prep_valid_q),
+    .issue_first         (issue_first)
 );

@@ -146,9 +146,10 @@ module gal_node
 
   logic [ListMax-1:0][NodeMax-1:0][MagW-1:0] prep_mag;
   logic [ListMax-1:0][NodeMax-1:0] prep_hard;
-  logic [ListMax-1:0][NodeMax-1:0][NodeLogMax-1:0] prep_rank;
-  // lane ranks feed only the parity classes
+  logic [ListMax-1:0][NodeMax-1:0][NodeLogMax-1:0] prep_rank_q;
+  // unregistered ranks feed only the parity classes
   // verilator lint_off UNUSEDSIGNAL
+  logic [ListMax-1:0][NodeMax-1:0][NodeLogMax-1:0] prep_rank;
   logic [ListMax-1:0][NodeMax-1:0][NodeLogMax-1:0] prep_rank2;
   logic [ListMax-1:0][NodeMax-1:0][NodeLogMax-1:0] prep_rank4;
   // verilator lint_on UNUSEDSIGNAL
@@ -160,7 +161,7 @@ module gal_node
   logic [ListMax-1:0][CandPerPath-1:0][NodeMax-1:0] spc_word;
   logic [ListMax-1:0][CandPerPath-1:0][MetricW-1:0] spc_metric;
   logic [ListMax-1:0][RepCountW-1:0] spc_count;
-  logic [ListMax-1:0][NodeMax-1:0] prep_least;
+  logic [ListMax-1:0][NodeMax-1:0] prep_least_q;
   logic [ListMax-1:0][SumW-1:0] prep_neg_sum;
   logic [ListMax-1:0][SumW-1:0] prep_mag_sum;
   // lane sums feed only the repetition classes
@@ -182,7 +183,7 @@ module gal_node
     gal_node_prep u_prep (
         .clk           (clk),
         .beat_valid    (beat_accept),
-        .sum_load      (prep_valid_q),
+        .second_load   (prep_valid_q),
         .beat_llr      (tree_node_llr[path]),
         .level         (tree_node_cmd.level),
         .prep_mag      (prep_mag[path]),
@@ -190,7 +191,8 @@ module gal_node
         .prep_rank     (prep_rank[path]),
         .prep_rank2    (prep_rank2[path]),
         .prep_rank4    (prep_rank4[path]),
-        .prep_least    (prep_least[path]),
+        .prep_rank_q   (prep_rank_q[path]),
+        .prep_least_q  (prep_least_q[path]),
         .prep_neg_sum  (prep_neg_sum[path]),
         .prep_mag_sum  (prep_mag_sum[path]),
         .prep_lane_zero(prep_lane_zero[path]),
@@ -253,8 +255,8 @@ module gal_node
 
     gal_node_rate1 u_rate1 (
         .prep_mag  (prep_mag[path]),
-        .prep_rank (prep_rank[path]),
-        .prep_least(prep_least[path]),
+        .prep_rank (prep_rank_q[path]),
+        .prep_least(prep_least_q[path]),
         .level     (cmd_q.level),
         .flip_pos  (rate1_flip_pos[path]),
         .flip_mag  (rate1_flip_mag[path]),

@@ -10,7 +10,7 @@ module gal_node_prep
 ) (
     input  logic                               clk,
     input  logic                               beat_valid,
-    input  logic                               sum_load,
+    input  logic                               second_load,
     input  logic [FgWidth-1:0][      LlrW-1:0] beat_llr,
     input  logic [  LogNW-1:0]                 level,
     output logic [NodeMax-1:0][      MagW-1:0] prep_mag,
@@ -18,7 +18,8 @@ module gal_node_prep
     output logic [NodeMax-1:0][NodeLogMax-1:0] prep_rank,
     output logic [NodeMax-1:0][NodeLogMax-1:0] prep_rank2,
     output logic [NodeMax-1:0][NodeLogMax-1:0] prep_rank4,
-    output logic [NodeMax-1:0]                 prep_least,
+    output logic [NodeMax-1:0][NodeLogMax-1:0] prep_rank_q,
+    output logic [NodeMax-1:0]                 prep_least_q,
     output logic [   SumW-1:0]                 prep_neg_sum,
     output logic [   SumW-1:0]                 prep_mag_sum,
     output logic [LaneMax-1:0][  LaneSumW-1:0] prep_lane_zero,
@@ -77,10 +78,8 @@ module gal_node_prep
   logic [GroupMax-1:0][GroupW-1:0] neg_group;
   logic [GroupMax-1:0][GroupW-1:0] mag_group;
   logic [FgLogWidth:0] flip_total;
+  logic [NodeMax-1:0] used_q;
   logic [NodeMax-1:0][NodeMax-1:0] beaten_by;
-  logic [NodeMax-1:0][NodeLogMax-1:0] rank;
-  logic [NodeMax-1:0][NodeLogMax-1:0] rank2;
-  logic [NodeMax-1:0][NodeLogMax-1:0] rank4;
   logic [NodeMax-1:0][NodeMax-1:0] same_lane2;
   logic [NodeMax-1:0][NodeMax-1:0] same_lane4;
   logic [NodeMax-1:0] least;
@@ -122,6 +121,29 @@ module gal_node_prep
 
   end
 
+  logic [GroupMax-1:0][GroupW-1:0] neg_group_q;
+  logic [GroupMax-1:0][GroupW-1:0] mag_group_q;
+  logic [FgLogWidth:0] flip_total_q;
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      for (int k = 0; k < NodeMax; k++) begin
+        prep_mag[k]  <= mag[k];
+        prep_hard[k] <= hard[k] && lane_used[k];
+        used_q[k]    <= lane_used[k];
+      end
+      prep_lane_zero <= lane_zero;
+      prep_lane_one <= lane_one;
+      neg_group_q <= neg_group;
+      mag_group_q <= mag_group;
+      flip_total_q <= flip_total;
+    end
+  end
+
+  // The ranks are taken from the registered magnitudes, because the compare and its count do
+  // not fit in the cycle of the node LLR ports. The parity classes read them unregistered in the
+  // cycle after the beat, and the rate-1 flip order reads them registered a cycle later.
+
   // beaten_by[k][j]: lane j is less reliable than lane k, ties to the lower lane. One compare
   // serves both orders of a pair.
   always_comb begin
@@ -129,9 +151,9 @@ module gal_node_prep
       beaten_by[k][k] = 1'b0;
       for (int j = 0; j < k; j++) begin
         logic lower;
-        lower = mag[j] <= mag[k];
-        beaten_by[k][j] = lane_used[j] && lower;
-        beaten_by[j][k] = lane_used[k] && !lower;
+        lower = prep_mag[j] <= prep_mag[k];
+        beaten_by[k][j] = used_q[j] && lower;
+        beaten_by[j][k] = used_q[k] && !lower;
       end
     end
   end
@@ -143,40 +165,20 @@ module gal_node_prep
         same_lane2[k][j] = (j % 2) == (k % 2);
         same_lane4[k][j] = (j % 4) == (k % 4);
       end
-      rank[k]  = NodeLogMax'(count_tree(beaten_by[k]));
-      rank2[k] = NodeLogMax'(count_tree(beaten_by[k] & same_lane2[k]));
-      rank4[k] = NodeLogMax'(count_tree(beaten_by[k] & same_lane4[k]));
-      least[k] = lane_used[k] && (beaten_by[k] == '0);
+      prep_rank[k] = NodeLogMax'(count_tree(beaten_by[k]));
+      prep_rank2[k] = NodeLogMax'(count_tree(beaten_by[k] & same_lane2[k]));
+      prep_rank4[k] = NodeLogMax'(count_tree(beaten_by[k] & same_lane4[k]));
+      least[k] = used_q[k] && (beaten_by[k] == '0);
     end
   end
 
-  logic [GroupMax-1:0][GroupW-1:0] neg_group_q;
-  logic [GroupMax-1:0][GroupW-1:0] mag_group_q;
-  logic [FgLogWidth:0] flip_total_q;
-
+  // the sums and the rank register take a second cycle
   always_ff @(posedge clk) begin
-    if (beat_valid) begin
-      for (int k = 0; k < NodeMax; k++) begin
-        prep_mag[k]  <= mag[k];
-        prep_hard[k] <= hard[k] && lane_used[k];
-      end
-      prep_rank    <= rank;
-      prep_rank2   <= rank2;
-      prep_rank4   <= rank4;
-      prep_least   <= least;
-      prep_lane_zero <= lane_zero;
-      prep_lane_one <= lane_one;
-      neg_group_q <= neg_group;
-      mag_group_q <= mag_group;
-      flip_total_q <= flip_total;
-    end
-  end
-
-  // the two sums take a second cycle from the group sums
-  always_ff @(posedge clk) begin
-    if (sum_load) begin
+    if (second_load) begin
       prep_neg_sum <= sum_tree(neg_group_q) + SumW'(flip_total_q);
       prep_mag_sum <= sum_tree(mag_group_q) + SumW'(flip_total_q);
+      prep_rank_q  <= prep_rank;
+      prep_least_q <= least;
     end
   end
 
