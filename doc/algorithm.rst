@@ -1075,6 +1075,30 @@ parent level and the row addresses of a step are computed while it waits and
 registered beside it, so the first stage starts from registers too. A
 waiting step is dropped when the decode is aborted or stopped.
 
+Node preparation
+~~~~~~~~~~~~~~~~
+
+gal_node prepares each path's node LLRs in two or three cycles before the
+node's first list step. In the cycle of an LLR beat, only the magnitudes, the
+lane sums of the repetition classes and eight partial sums of the LLR sums
+are formed from the node LLR ports, and all of them are registered. In the
+next cycle the LLR sums are finished and the 32 magnitudes are ranked from
+their registers. The parity classes load their lane tables from the ranks in
+that cycle, and the ranks are registered for the RATE1 flip order. The
+repetition and parity classes rank or build their codewords in a third
+cycle. The first candidates therefore reach gal_sort as follows, counted
+from the cycle of the node's last LLR beat with ``tree_node_go`` asserted.
+
+.. list-table:: First candidates of a node
+   :header-rows: 1
+
+   * - Classes
+     - Cycles after the last LLR beat
+   * - RATE0 and RATE1
+     - 3
+   * - REP, TYPE1, TYPE2, TYPE5, SPC, TYPE3 and TYPE4
+     - 4
+
 Decided bits
 ~~~~~~~~~~~~
 

@@ -116,9 +116,9 @@ that covers the finding, or says plainly that none exists yet.
        its inputs arriving 500 ps after the clock. ``make synth
        SYNTH_TOP=gal_tree`` times gal_tree at +528 ps from its inputs,
        +284 ps register to register and +876 ps to its outputs. ``make synth
-       SYNTH_TOP=gal_node`` fails at -32 ps from its node LLR ports through
-       the 32-lane compare of gal_node_prep, so the loop has no passing
-       figure in gal_node's first stage.
+       SYNTH_TOP=gal_node`` times gal_node at +96 ps from its node LLR ports
+       and +31 ps at its worst, with the 32-lane compare of gal_node_prep
+       taken from registered magnitudes.
    * - DR10
      - A full decode is much shorter than planned, so the front end never hides
        behind it, and the search budget was miscounted.
@@ -140,8 +140,8 @@ that covers the finding, or says plainly that none exists yet.
        by the system at 7.9 GB of memory, before technology mapping, and a
        later run was stopped after an hour in Yosys's generic optimization.
        Every unit is synthesized alone with ``make synth
-       SYNTH_TOP=<module>``, and all but gal_tree and gal_node have
-       positive setup slack there, gal_crc as it was before the abandonment
+       SYNTH_TOP=<module>``, and all but gal_tree have positive setup
+       slack there, gal_crc as it was before the abandonment
        rule. No unit has a routed layout: ``make pnr
        UNIT=gal_sort`` runs out of memory in detailed routing, and ``make pnr
        UNIT=gal_srch`` was stopped in its second detailed-routing pass.

@@ -8,9 +8,8 @@ AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
 Version 0.9. The release criteria are not met yet: one unit (gal_dma) has a
-routed layout, gal_node misses 600 MHz alone by 32 ps, the whole design has
-not been synthesized, and the noise-only decode time misses its target (see
-the known issues).
+routed layout, the whole design has not been synthesized, and the noise-only
+decode time misses its target (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -189,7 +188,7 @@ design has not been synthesized (see the known issues).
 | gal_rrec | +474 ps | root row read address to the first slot register | 67,947 | 9,083 | root buffer flip-flops with their enables, the 16-way read selection |
 | gal_cons | +816 ps | | 65,090 | 10,900 | gal_cons_pi 26,775 cells, gal_cons_rank 24,017 cells |
 | gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) |
-| gal_node | -32 ps | node LLR input through the magnitude, the 32-lane compare and its popcount to `prep_rank` in gal_node_prep | 575,969 | 68,014 | eight gal_node_prep of 3,564 um2, eight gal_node_rep of 2,033 um2 |
+| gal_node | +31 ps | magnitude registers of gal_node_prep through the 32-lane compare, its popcount and the flip-list selection to the lane tables of gal_node_spc | 577,025 | 67,641 | eight gal_node_prep of 3,385 um2, eight gal_node_rep of 2,160 um2 |
 | gal_sort | +379 ps | candidate input to the stage-1 beat counts | 36,836 | 4,535 | stage-1 pairwise compare and counts 2,819 um2, stage-3 compaction 635 um2 |
 | gal_crc | +281 ps | interleaver table input to a gal_crc_col register | 97,190 | 11,787 | gal_crc_path 5,047 um2 (gal_crc_abandon 613 of it), the 8-entry report queue 2,357 um2 |
 | gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells, gal_enc_load 23,184 cells |
@@ -208,8 +207,8 @@ unit timed alone (a port stage includes the 500 ps port delay):
 
 | stage | unit | slack |
 |---|---|---|
-| node LLR ports to the first register | gal_node | -32 ps |
-| register to register | gal_node | +100 ps |
+| node LLR ports to the first register | gal_node | +96 ps |
+| register to register | gal_node | +31 ps |
 | registers to the candidate ports | gal_node | +924 ps |
 | candidate ports to the stage-1 registers | gal_sort | +379 ps |
 | stage 1 to stage 2 | gal_sort | +774 ps |
@@ -274,15 +273,6 @@ and `dv/formal/known_failures.txt`.
   1 to 101) hits in 5 of 3,000 model trials, always with absolute metric 127.
   The abandonment rule does not reject these hits. A per-hit reliability
   metric is planned work.
-- Timing: gal_node fails alone at -32 ps from its node LLR ports
-  (500 ps of port delay) through the magnitude, the 32-lane compare and its
-  popcount to `prep_rank` in gal_node_prep, in all eight paths (-17 to -32
-  ps). Its earlier failures (-760 and -516 ps, the parity-class cost adds
-  and the REP ranking, and -868 ps on the LLR sums) are fixed by second
-  cycles, which make every node class but REP and the parity classes issue
-  one cycle later. A magnitude compare in ones' complement with the tie rule
-  taken from the signs, or a carry-save count, has not been tried. Four
-  gal_node runs were made, two of them to the end, so the miss is listed.
 - `make synth` of the whole design has not completed. Earlier runs stopped
   on the flow's memory-size check (fixed in `syn/config.mk`), on lack of
   memory at 7.9 GB before technology mapping, and after an hour in Yosys's
