@@ -243,6 +243,7 @@ module gal_tb;
 `include "gal_tb_engine.svh"
 `include "gal_tb_demap.svh"
 `include "gal_tb_search.svh"
+`include "gal_tb_search_time.svh"
 `include "gal_tb_tests.svh"
 
   // watchdog

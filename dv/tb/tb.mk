@@ -30,7 +30,7 @@ TB_TESTS_DECODE_FULL := decode_full_clean decode_class_cover decode_full_l1 deco
 # blind search tests
 TB_TESTS_SEARCH := search_bench search_bench_default search_random search_two_sizes search_nested \
 	search_size_repeat search_cand_error search_gather_error search_abort search_reset mixed_rings \
-	search_cover search_abort_phases
+	search_cover search_abort_phases search_noise_time
 
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE)
 TB_TESTS += $(TB_TESTS_DECODE_FULL) $(TB_TESTS_SEARCH)
@@ -39,11 +39,12 @@ TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decod
 	decode_bench.txt decode_long.txt decode_edges.txt encode_grid.txt encode_two_seg.txt \
 	encode_odd_e.txt encode_edges.txt encode_latency.txt)
 TB_CASE_FILES += $(addprefix $(TB_CASES)/,decode_full.txt decode_cover.txt decode_noise.txt)
-TB_CASE_FILES += $(TB_CASES)/search_dci.txt $(TB_CASES)/search_bench.txt $(TB_CASES)/search_twin.txt
+TB_CASE_FILES += $(TB_CASES)/search_dci.txt $(TB_CASES)/search_bench.txt $(TB_CASES)/search_twin.txt \
+	$(TB_CASES)/search_noise.txt
 
 TEST_TARGETS += test-top
 
-.PHONY: tb-build tb-ready test-top test-top-3000 test-top-noise tb-cases
+.PHONY: tb-build tb-ready test-top test-top-3000 test-top-noise test-top-search-noise tb-cases
 
 tb-build: $(TB_BIN)
 
@@ -154,6 +155,12 @@ $(TB_CASES)/search_bench.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	python3 dv/py/gal_cases.py decode --seed 32 --out $@ --rnti 17921 65535 \
 	  --pairs 40 1728 40 864 40 432 40 432
 
+# four codewords per level under one rnti for the search noise-time test
+$(TB_CASES)/search_noise.txt: dv/py/gal_cases.py dv/py/nr_polar.py
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/gal_cases.py decode --seed 35 --out $@ --rnti 17921 \
+	  --pairs $(foreach e,432 864 1728,40 $(e) 40 $(e) 40 $(e) 40 $(e))
+
 # codewords that pass at both sizes of a pair, for an al16 candidate and the al8 one nested in it
 $(TB_CASES)/search_twin.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
@@ -196,3 +203,8 @@ NOISE_FRAMES ?= 200
 
 test-top-noise: tb-ready
 	$(call tb_run,noise_time,+NOISE_FRAMES=$(NOISE_FRAMES))
+
+SEARCH_NOISE_HYPS ?= 200
+
+test-top-search-noise: tb-ready
+	$(call tb_run,search_noise_time,+SEARCH_NOISE_HYPS=$(SEARCH_NOISE_HYPS))

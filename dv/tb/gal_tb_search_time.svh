@@ -1,0 +1,316 @@
+  // hypothesis periods of the list engine in search jobs
+  localparam int SearchShareMax = 45;
+  localparam int SearchTimeRnti = 17921;
+  localparam real SearchDciMarginDb = 4.0;
+
+  typedef struct {
+    int tag;
+    longint unsigned start_cycle;
+    longint unsigned front_cycle;
+    longint unsigned end_cycle;
+    longint unsigned verdict_cycle;
+    gal_verdict_t verdict;
+  } srch_hyp_t;
+
+  typedef struct {
+    dec_expect_t expected;
+    int decided;
+    int early_end;
+    int n;
+  } hyp_expect_t;
+
+  // one entry per engine start, in start order. The front cycle is the last filled or built
+  // handshake of the start's tag since that tag's previous start, 0 when there was none.
+  srch_hyp_t srch_hyps[$];
+  longint unsigned srch_front_cycle[int];
+  int srch_end_next;
+  int srch_verdict_next;
+  int srch_probe_errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      srch_hyps.delete();
+      srch_front_cycle.delete();
+      srch_end_next = 0;
+      srch_verdict_next = 0;
+      srch_probe_errors = 0;
+    end else begin
+      if (u_dut.rrec_srch_filled_valid && u_dut.srch_rrec_filled_ready) begin
+        srch_front_cycle[int'(u_dut.rrec_srch_filled.tag)] = cycle;
+      end
+      if (u_dut.cons_srch_built_valid && u_dut.srch_cons_built_ready) begin
+        srch_front_cycle[int'(u_dut.cons_srch_built.tag)] = cycle;
+      end
+      if (u_dut.srch_tree_start_valid && u_dut.tree_srch_start_ready) begin
+        srch_hyp_t hyp;
+        hyp = '{default: 0};
+        hyp.tag = int'(u_dut.srch_tree_start.tag);
+        hyp.start_cycle = cycle;
+        if (srch_front_cycle.exists(hyp.tag)) begin
+          hyp.front_cycle = srch_front_cycle[hyp.tag];
+          srch_front_cycle.delete(hyp.tag);
+        end
+        srch_hyps.push_back(hyp);
+      end
+      if (u_dut.tree_crc_end_valid) begin
+        if (srch_end_next < srch_hyps.size()) begin
+          srch_hyps[srch_end_next].end_cycle = cycle;
+          srch_end_next++;
+        end else begin
+          srch_probe_errors++;
+        end
+      end
+      if (u_dut.crc_srch_verdict_valid && u_dut.srch_crc_verdict_ready) begin
+        if (srch_verdict_next < srch_hyps.size() &&
+            srch_hyps[srch_verdict_next].tag == int'(u_dut.crc_srch_verdict.tag)) begin
+          srch_hyps[srch_verdict_next].verdict_cycle = cycle;
+          srch_hyps[srch_verdict_next].verdict = u_dut.crc_srch_verdict;
+          srch_verdict_next++;
+        end else begin
+          srch_probe_errors++;
+        end
+      end
+    end
+  end
+
+  // the engine's verdicts of one job against the model, hypothesis by hypothesis
+  function automatic void check_verdicts(string who, int first, hyp_expect_t expected[$]);
+    int seen = srch_hyps.size() - first;
+    expect_equal({who, ": probe errors (an end or verdict without its start)"},
+                 srch_probe_errors, 0);
+    expect_equal({who, ": engine starts"}, seen, expected.size());
+    for (int h = 0; h < expected.size() && h < seen; h++) begin
+      srch_hyp_t hyp = srch_hyps[first + h];
+      dec_expect_t model = expected[h].expected;
+      string line = $sformatf("%s hypothesis %0d", who, h);
+      expect_true({line, ": end and verdict seen"}, hyp.end_cycle != 0 && hyp.verdict_cycle != 0);
+      expect_equal({line, ": verdict hit"}, hyp.verdict.hit, model.hit);
+      if (model.hit && hyp.verdict.hit) begin
+        expect_equal({line, ": verdict metric"}, hyp.verdict.abs_metric, model.abs_metric);
+        expect_equal({line, ": verdict rnti index"}, hyp.verdict.rnti_index, model.rnti_index);
+        expect_equal({line, ": verdict payload"}, hyp.verdict.payload, model.payload);
+      end
+    end
+  endfunction
+
+  function automatic hyp_expect_t hyp_model(region_t region, cand_t cand, int a,
+                                            srch_param_t param);
+    hyp_expect_t result;
+    byte llr[EMax];
+    dec_case_t item;
+    region_llrs(region, cand.start, cand.agg_level, llr);
+    item.a = a;
+    item.e = CceLlrs * cand.agg_level;
+    item.rnti_count = param.rnti_count;
+    item.rnti = param.rnti;
+    result.expected = model_run(item, param.list_log2, param.threshold, llr, result.decided,
+                                result.early_end);
+    result.n = code_n(a, item.e);
+    return result;
+  endfunction
+
+  // the hit record of a planted dci carries its size, rnti and py3gpp payload
+  function automatic void check_planted(string who, job_t job, int cand_index, cand_t cand,
+                                        dec_case_t planted);
+    int at = cpl_find(job.tag);
+    bit found = 1'b0;
+    if (at < 0) begin
+      fail({who, ": no completion"});
+      return;
+    end
+    for (int h = 0; h < int'(cpl_seen[at].hit_count); h++) begin
+      gal_hit_t hit = hit_load(job.data_lo + addr_t'(h * HitBytes));
+      if (hit.cand_index == 16'(cand_index)) begin
+        found = 1'b1;
+        expect_true($sformatf("%s: candidate %0d (cce %0d al %0d) hit carries a=%0d, its rnti and the py3gpp payload",
+                              who, cand_index, cand.start, cand.agg_level, planted.a),
+                    hit.a_len == 8'(planted.a) &&
+                    hit.rnti == planted.rnti[planted.rnti_index] &&
+                    hit.payload == planted.payload);
+      end
+    end
+    expect_true($sformatf("%s: planted dci of candidate %0d found", who, cand_index), found);
+  endfunction
+
+  typedef struct {
+    int hyps;
+    int jobs;
+    real period_sum;
+    longint unsigned period_max;
+    real record_sum;
+    longint unsigned front_wait_end;
+    longint unsigned front_wait_verdict;
+    int waits;
+    real gap_sum;
+    int gaps;
+    int hits;
+    int flagged;
+    int abandoned;
+    real decided_sum;
+  } time_sum_t;
+
+  function automatic longint unsigned clamp_span(longint signed lo, longint signed hi,
+                                                 longint signed limit);
+    longint signed top = (hi < limit) ? hi : limit;
+    return (top > lo) ? longint'(top - lo) : 0;
+  endfunction
+
+  // periods of one job's hypotheses: start to the next start, the last one start to verdict
+  function automatic void job_periods(int first, int count, ref time_sum_t sum);
+    for (int h = first; h < first + count && h < srch_hyps.size(); h++) begin
+      longint unsigned period;
+      if (h + 1 < first + count && h + 1 < srch_hyps.size()) begin
+        srch_hyp_t next = srch_hyps[h + 1];
+        period = next.start_cycle - srch_hyps[h].start_cycle;
+        sum.gap_sum += real'(next.start_cycle) - real'(srch_hyps[h].end_cycle);
+        sum.gaps++;
+        if (next.front_cycle != 0) begin
+          longint unsigned after_end = clamp_span(srch_hyps[h].end_cycle, next.front_cycle,
+                                                  next.start_cycle);
+          sum.front_wait_end += after_end;
+          sum.front_wait_verdict += clamp_span(srch_hyps[h].verdict_cycle, next.front_cycle,
+                                               next.start_cycle);
+          if (after_end != 0) sum.waits++;
+        end
+      end else begin
+        period = srch_hyps[h].verdict_cycle - srch_hyps[h].start_cycle;
+      end
+      sum.period_sum += real'(period);
+      if (period > sum.period_max) sum.period_max = period;
+    end
+  endfunction
+
+  // one level: jobs of disjoint candidates, all noise or all dci
+  task automatic search_time_jobs(input int agg_level, input int hyps, input bit dci,
+                                  input dec_case_t planted[$], output time_sum_t sum);
+    int per_job = (CceMax / agg_level < CandListMax) ? CceMax / agg_level : CandListMax;
+    logic [RntiMax-1:0][RntiW-1:0] rnti = '0;
+    srch_param_t param;
+    sum = '{default: 0};
+    rnti[0] = RntiW'(SearchTimeRnti);
+    param = srch_param(40, 0, 3, 1, rnti);
+    param.threshold = AbandonDefault;
+    for (int done = 0; done < hyps; done += per_job) begin
+      int count = (hyps - done < per_job) ? hyps - done : per_job;
+      string who = $sformatf("%s job at al %0d, hypotheses %0d to %0d", dci ? "dci" : "noise",
+                             agg_level, done, done + count - 1);
+      region_t region = region_noise(count * agg_level);
+      cand_t cands[$];
+      int picks[$];
+      hyp_expect_t expected[$];
+      job_t job;
+      int first = srch_hyps.size();
+      int at;
+      for (int c = 0; c < count; c++) cands.push_back(cand_t'{c * agg_level, agg_level});
+      if (dci) begin
+        for (int c = 0; c < count; c++) begin
+          int pick = (done + c) % planted.size();
+          picks.push_back(pick);
+          region_plant(region, cands[c].start, agg_level, planted[pick].code,
+                       bench_one_pct_db(agg_level) + SearchDciMarginDb);
+        end
+      end
+
+      // the model decodes every dci to the end and to its py3gpp payload
+      foreach (cands[c]) begin
+        hyp_expect_t model = hyp_model(region, cands[c], 40, param);
+        expected.push_back(model);
+        if (dci) begin
+          expect_true($sformatf("%s: model decodes candidate %0d to the end and hits the py3gpp payload",
+                                who, c),
+                      model.early_end == 0 && model.expected.hit &&
+                      model.expected.rnti == planted[picks[c]].rnti[planted[picks[c]].rnti_index] &&
+                      model.expected.payload == planted[picks[c]].payload);
+        end else begin
+          if (model.early_end == 1) sum.flagged++;
+          if (model.early_end == 2) sum.abandoned++;
+          if (model.n != 0) sum.decided_sum += real'(model.decided) / real'(model.n);
+        end
+      end
+
+      submit_search(0, region, cands, param, job);
+      expect_equal({who, ": reference hits"}, srch_hits[job.case_index].size(), dci ? count : 0);
+      host_drain(longint'(count) * 20_000 + 100_000);
+      check_verdicts(who, first, expected);
+      at = cpl_find(job.tag);
+      if (at < 0 || srch_hyps.size() - first != count) continue;
+      expect_equal({who, ": completion status"}, cpl_seen[at].status, STATUS_OK);
+      expect_equal({who, ": hits written"}, cpl_seen[at].hit_count, dci ? count : 0);
+      if (dci) begin
+        foreach (cands[c]) check_planted(who, job, c, cands[c], planted[picks[c]]);
+      end
+      for (int h = first; h < srch_hyps.size(); h++) begin
+        sum.hits += srch_hyps[h].verdict.hit;
+      end
+      job_periods(first, count, sum);
+      sum.record_sum += real'(cpl_seen[at].cycles);
+      sum.hyps += count;
+      sum.jobs++;
+    end
+  endtask
+
+  function automatic string wait_text(time_sum_t sum);
+    return $sformatf("%0d cycles after ends over %0d of %0d gaps, %0d after verdicts, mean end to next start %0.1f",
+                     sum.front_wait_end, sum.waits, sum.gaps, sum.front_wait_verdict,
+                     (sum.gaps != 0) ? sum.gap_sum / real'(sum.gaps) : 0.0);
+  endfunction
+
+  // noise-only hypotheses against dci hypotheses of the same code, both in search jobs
+  task automatic test_search_noise_time();
+    int levels[3] = '{4, 8, 16};
+    int hyps = 16;
+    dec_case_t planted[$];
+    void'($value$plusargs("SEARCH_NOISE_HYPS=%d", hyps));
+    watchdog_raise(longint'(hyps) * 3 * 2 * 4000 + 1_000_000);
+    search_start(1'b0);
+    void'(load_decode_cases("search_noise.txt"));
+    note($sformatf("abandonment threshold 0x%04h, a=40 L=8, one rnti, %0d noise and %0d dci hypotheses per level, dci at the 1%% point + %0.1f db",
+                   AbandonDefault, hyps, hyps, SearchDciMarginDb));
+    foreach (levels[k]) begin
+      time_sum_t noise;
+      time_sum_t full;
+      int e = CceLlrs * levels[k];
+      planted.delete();
+      foreach (dec_cases[i]) begin
+        if (dec_cases[i].a == 40 && dec_cases[i].e == e && dec_cases[i].rnti_count == 1) begin
+          planted.push_back(dec_cases[i]);
+        end
+      end
+      if (planted.size() == 0) begin
+        fail($sformatf("search_noise.txt has no one-rnti case with a=40 e=%0d", e));
+        continue;
+      end
+      search_time_jobs(levels[k], hyps, 1'b0, planted, noise);
+      search_time_jobs(levels[k], hyps, 1'b1, planted, full);
+      expect_equal($sformatf("noise hypotheses at al %0d that give a hit", levels[k]),
+                   noise.hits, 0);
+      expect_equal($sformatf("dci hypotheses at al %0d that give a hit", levels[k]), full.hits,
+                   full.hyps);
+      if (noise.hyps != hyps || full.hyps != hyps) begin
+        fail($sformatf("al %0d: %0d noise and %0d dci hypotheses measured of %0d", levels[k],
+                       noise.hyps, full.hyps, hyps));
+        continue;
+      end
+      begin
+        real noise_mean = noise.period_sum / real'(noise.hyps);
+        real full_mean = full.period_sum / real'(full.hyps);
+        real share = 100.0 * noise_mean / full_mean;
+        real record_share = 100.0 * (noise.record_sum / real'(noise.hyps)) /
+            (full.record_sum / real'(full.hyps));
+        note($sformatf("search noise time al %0d e=%0d: %0.1f%% of a dci hypothesis, engine start to next start (noise mean %0.1f, max %0d, dci mean %0.1f, max %0d cycles, %0d hypotheses each in %0d jobs)",
+                       levels[k], e, share, noise_mean, noise.period_max, full_mean,
+                       full.period_max, hyps, noise.jobs));
+        note($sformatf("  job cycles per hypothesis: %0.1f%% (noise %0.1f, dci %0.1f)",
+                       record_share, noise.record_sum / real'(noise.hyps),
+                       full.record_sum / real'(full.hyps)));
+        note({"  engine waits for the front end, noise: ", wait_text(noise)});
+        note({"  engine waits for the front end, dci: ", wait_text(full)});
+        note($sformatf("  model: %0d of %0d noise hypotheses ended by flags, %0d abandoned, mean %0.1f%% of positions decided",
+                       noise.flagged, noise.hyps, noise.abandoned,
+                       100.0 * noise.decided_sum / real'(noise.hyps)));
+        expect_true($sformatf("search noise time al %0d %0.1f%% within %0d%%", levels[k], share,
+                              SearchShareMax), share <= real'(SearchShareMax));
+      end
+    end
+    expect_idle(5000);
+  endtask
