@@ -314,3 +314,67 @@
     end
     expect_idle(5000);
   endtask
+
+  // same-code hypotheses next to hypotheses of another payload size or length, each against
+  // the model, so that a schedule kept from the wrong code shows
+  localparam int ReuseJobs = 3;
+  localparam int ReuseCands = 3;
+
+  // job 0 has sizes 100 and 40, and 100 does not fit al 1, so its hypotheses are (40, 108)
+  // twice, then (100, 216) and (40, 216). Job 1 alternates sizes 40 and 57 at one length, and
+  // job 2 decodes (40, 432) twice, then (40, 864).
+  localparam int ReuseSizes[ReuseJobs][2] = '{'{100, 40}, '{40, 57}, '{40, 0}};
+  localparam int ReuseThresholds[ReuseJobs] = '{AbandonDefault, 0, AbandonDefault};
+  localparam int ReuseStarts[ReuseJobs][ReuseCands] = '{'{0, 1, 2}, '{0, 4, 8}, '{0, 4, 8}};
+  localparam int ReuseLevels[ReuseJobs][ReuseCands] = '{'{1, 1, 2}, '{4, 4, 4}, '{4, 4, 8}};
+  localparam int ReusePlanted[ReuseJobs][ReuseCands] = '{'{40, 40, 100}, '{40, 57, 40},
+                                                         '{40, 40, 40}};
+
+  task automatic test_search_schedule_reuse();
+    search_start(1'b1);
+    srch_load("search_dci.txt");
+    for (int j = 0; j < ReuseJobs; j++) begin
+      region_t region = region_noise(16);
+      srch_param_t param;
+      cand_t cands[$];
+      hyp_expect_t expected[$];
+      int picks[$];
+      int sizes[$];
+      string codes = "";
+      job_t job;
+      int first = srch_hyps.size();
+      string who = $sformatf("reuse job %0d", j);
+      param = srch_param(ReuseSizes[j][0], ReuseSizes[j][1], 3, RntiMax, srch_dci[0].rnti);
+      param.threshold = ReuseThresholds[j];
+      sizes.push_back(ReuseSizes[j][0]);
+      if (ReuseSizes[j][1] != 0) sizes.push_back(ReuseSizes[j][1]);
+      for (int c = 0; c < ReuseCands; c++) begin
+        cands.push_back(cand_t'{ReuseStarts[j][c], ReuseLevels[j][c]});
+        picks.push_back(srch_plant(region, cands[c], ReusePlanted[j][c], 4.0));
+      end
+
+      // hypotheses in engine order: candidates in list order, sizes in descriptor order
+      foreach (cands[c]) begin
+        int e = CceLlrs * cands[c].agg_level;
+        foreach (sizes[s]) begin
+          if (sizes[s] + DciCrcW > e) continue;
+          expected.push_back(hyp_model(region, cands[c], sizes[s], param));
+          codes = {codes, $sformatf(" (%0d, %0d)", sizes[s], e)};
+          if (sizes[s] == ReusePlanted[j][c]) begin
+            expect_true($sformatf("%s: model hits the dci of candidate %0d at a=%0d", who, c,
+                                  sizes[s]), expected[$].expected.hit);
+          end
+        end
+      end
+      note($sformatf("%s: hypotheses (a, e)%s", who, codes));
+
+      submit_search(j % RingCount, region, cands, param, job);
+      expect_equal({who, ": reference hits"}, srch_hits[job.case_index].size(), ReuseCands);
+      host_drain(200_000);
+      check_verdicts(who, first, expected);
+      foreach (cands[c]) begin
+        if (picks[c] >= 0) check_planted(who, job, c, cands[c], srch_dci[picks[c]]);
+      end
+    end
+    expect_idle(5000);
+  endtask

@@ -868,6 +868,7 @@
       "search_cover": test_search_cover();
       "search_reset": test_search_reset();
       "search_noise_time": test_search_noise_time();
+      "search_schedule_reuse": test_search_schedule_reuse();
       "mixed_rings": test_mixed_rings();
       "reg_access": test_reg_access();
       "reset_first_access": test_reset_first_access();
