@@ -3,27 +3,38 @@ package gal_pkg;
   // verilator lint_off UNUSEDPARAM
   // a build need not use every shared constant
 
-  // build
-  localparam int unsigned DecLogNMin = 5;
-`ifdef GAL_PNR_REDUCED
-  // reduced layout build at N = 256, with FgWidth kept at 64 for gal_tree's stage row map
-  localparam int unsigned DecLogNMax = 8;
-`else
-  localparam int unsigned DecLogNMax = 9;
+  // build, each base size overridable by a define for the layout builds
+`ifndef GAL_DEC_LOG_N_MAX
+`define GAL_DEC_LOG_N_MAX 9
 `endif
+`ifndef GAL_ENC_LOG_N_MAX
+`define GAL_ENC_LOG_N_MAX 10
+`endif
+`ifndef GAL_LIST_MAX
+`define GAL_LIST_MAX 8
+`endif
+`ifndef GAL_NODE_MAX
+`define GAL_NODE_MAX 32
+`endif
+`ifndef GAL_FG_WIDTH
+`define GAL_FG_WIDTH 64
+`endif
+  localparam int unsigned DecLogNMin = 5;
+  localparam int unsigned DecLogNMax = `GAL_DEC_LOG_N_MAX;
   localparam int unsigned DecNMax = 1 << DecLogNMax;
-  localparam int unsigned EncLogNMax = 10;
+  localparam int unsigned EncLogNMax = `GAL_ENC_LOG_N_MAX;
   localparam int unsigned EncNMax = 1 << EncLogNMax;
   localparam int unsigned LogNW = 4;
-  localparam int unsigned ListMax = 8;
-  localparam int unsigned ListIdxW = 3;
-  localparam int unsigned ListLogW = 2;
+  localparam int unsigned ListMax = `GAL_LIST_MAX;
+  localparam int unsigned ListIdxW = (ListMax > 1) ? $clog2(ListMax) : 1;
+  localparam int unsigned ListLogW = (ListMax > 2) ? $clog2($clog2(ListMax) + 1) : 1;
   localparam int unsigned CandPerPath = 4;
   localparam int unsigned CandMax = CandPerPath * ListMax;
-  localparam int unsigned CandIdxW = 5;
-  localparam int unsigned NodeMax = 32;
-  localparam int unsigned NodeLogMax = 5;
-  localparam int unsigned FgWidth = 64;
+  localparam int unsigned CandIdxW = $clog2(CandMax);
+  localparam int unsigned NodeMax = `GAL_NODE_MAX;
+  localparam int unsigned NodeLogMax = $clog2(NodeMax);
+  localparam int unsigned FgWidth = `GAL_FG_WIDTH;
+  localparam int unsigned FgLogWidth = $clog2(FgWidth);
 
   // number formats
   localparam int unsigned ChLlrW = 6;
@@ -216,9 +227,10 @@ package gal_pkg;
   // decoder front end
   localparam int unsigned HypTagW = 8;
   localparam int unsigned SchedDepth = DecNMax;
-  localparam int unsigned SchedAddrW = 9;
-  localparam int unsigned SchedCountW = 10;
-  localparam int unsigned RootRowW = 3;
+  localparam int unsigned SchedAddrW = DecLogNMax;
+  localparam int unsigned SchedCountW = DecLogNMax + 1;
+  localparam int unsigned RootRows = (DecNMax > FgWidth) ? DecNMax / FgWidth : 1;
+  localparam int unsigned RootRowW = (RootRows > 1) ? $clog2(RootRows) : 1;
 
   typedef enum logic [1:0] {
     RM_REPETITION = 2'd0,
@@ -354,7 +366,7 @@ package gal_pkg;
   localparam int unsigned CrcColRomDepth = DciKMax;
   localparam int unsigned CrcLanes = 8;
   localparam int unsigned CrcChunks = (DciKMax + CrcLanes - 1) / CrcLanes;
-  localparam int unsigned CrcChunkW = 5;
+  localparam int unsigned CrcChunkW = $clog2(CrcChunks);
   localparam int unsigned CrcChunkBufDepth = 4;
   localparam int unsigned CrcBitsW = CrcChunks * CrcLanes;
 
@@ -397,11 +409,40 @@ package gal_pkg;
 
   // tree
   localparam int unsigned LlrLevels = DecLogNMax;
-  localparam int unsigned LlrRows = 8;
-  localparam int unsigned LlrRowW = 3;
-  localparam int unsigned FgLogWidth = 6;
   localparam int unsigned StepCountW = 12;
-  localparam int unsigned FgChunkW = 3;
+  localparam int unsigned FgChunkW = RootRowW;
+  localparam int unsigned FgChunkSelW = (RootRows > 2) ? $clog2(RootRows) - 1 : 1;
+
+  // LLR stage memory of a path: the levels from FgLogWidth up to DecLogNMax - 1 take
+  // 2^(level - FgLogWidth) rows each, top level first, and the levels below FgLogWidth share
+  // the last row, level l in lanes 2^l to 2^(l+1) - 1
+  localparam int unsigned LlrRows = (DecLogNMax > FgLogWidth) ? RootRows : 2;
+  localparam int unsigned LlrRowW = $clog2(LlrRows);
+  localparam int unsigned LlrPackedRow = LlrRows - 1;
+
+  function automatic logic [LlrRowW-1:0] llr_level_row(input logic [LogNW-1:0] level,
+                                                       input logic [FgChunkW-1:0] chunk);
+    logic [LlrRowW-1:0] row;
+    row = LlrRowW'(LlrPackedRow);
+    for (int l = FgLogWidth; l < DecLogNMax; l++) begin
+      if (level == LogNW'(l)) begin
+        row = LlrRowW'(LlrRows - (2 << (l - FgLogWidth))) + LlrRowW'(chunk);
+      end
+    end
+    return row;
+  endfunction
+
+  // rows of a level above FgLogWidth, and the offset of its upper half
+  function automatic logic [LlrRowW-1:0] llr_level_half(input logic [LogNW-1:0] level);
+    logic [LlrRowW-1:0] half;
+    half = '0;
+    for (int l = FgLogWidth + 1; l < DecLogNMax; l++) begin
+      if (level == LogNW'(l)) begin
+        half = LlrRowW'(1 << (l - FgLogWidth - 1));
+      end
+    end
+    return half;
+  endfunction
 
   typedef enum logic [1:0] {
     FG_OP_F    = 2'd0,
@@ -451,7 +492,7 @@ package gal_pkg;
   localparam int unsigned UciEW = 15;
   localparam int unsigned EncKW = 10;
   localparam int unsigned EncChunks = EncNMax / EncMaskBeat;
-  localparam int unsigned EncChunkW = 4;
+  localparam int unsigned EncChunkW = (EncChunks > 1) ? $clog2(EncChunks) : 1;
   localparam int unsigned EncSegBeats = 8;
   localparam int unsigned EncSegBeatW = 3;
   localparam int unsigned EncRowsMax = 128;

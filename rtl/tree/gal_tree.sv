@@ -151,7 +151,7 @@ module gal_tree
       .exec_psum_merge_top  (exec_psum_merge_top),
       .node_tree_x          (node_tree_x),
       .exec_psum_read_level (exec_fg_op.level),
-      .exec_psum_read_chunk (exec_fg_op.chunk[LlrLevels-FgLogWidth-2:0]),
+      .exec_psum_read_chunk (exec_fg_op.chunk[FgChunkSelW-1:0]),
       .psum_fg_left         (psum_fg_left)
   );
 

@@ -46,6 +46,8 @@ module gal_tree_exec
     output logic                                exec_decode_done
 );
 
+  localparam int unsigned BaseBitW = $clog2(DecLogNMax);
+
   typedef enum logic [2:0] {
     EXEC_IDLE,
     EXEC_FETCH,
@@ -179,7 +181,7 @@ module gal_tree_exec
       op_next.op = FG_OP_PASS;
       op_next.from_root = 1'b1;
     end else begin
-      op_next.op = cur_base[op_level_q] ? FG_OP_G : FG_OP_F;
+      op_next.op = cur_base[op_level_q[BaseBitW-1:0]] ? FG_OP_G : FG_OP_F;
       op_next.from_root = (op_level_q + LogNW'(1)) == n_log2_q;
     end
     op_next.fwd_a = !op_first_q && (op_level_q < LogNW'(FgLogWidth));
@@ -221,24 +223,8 @@ module gal_tree_exec
   assign issue_parent_level = op_issue_q.level + LogNW'(1);
 
   always_comb begin
-    issue_rd_row_a = LlrRowW'(7);
-    issue_rd_row_b = LlrRowW'(7);
-    case (issue_parent_level)
-      LogNW'(8): begin
-        issue_rd_row_a = LlrRowW'(op_issue_q.chunk);
-        issue_rd_row_b = LlrRowW'(op_issue_q.chunk) + LlrRowW'(2);
-      end
-      LogNW'(7): begin
-        issue_rd_row_a = LlrRowW'(4);
-        issue_rd_row_b = LlrRowW'(5);
-      end
-      LogNW'(6): begin
-        issue_rd_row_a = LlrRowW'(6);
-        issue_rd_row_b = LlrRowW'(6);
-      end
-      default: begin
-      end
-    endcase
+    issue_rd_row_a = llr_level_row(issue_parent_level, op_issue_q.chunk);
+    issue_rd_row_b = issue_rd_row_a + llr_level_half(issue_parent_level);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

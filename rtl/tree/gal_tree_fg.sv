@@ -189,21 +189,16 @@ module gal_tree_fg
 
   always_comb begin
     wr_any = s1_valid_q && (s1_op_q.op != FG_OP_PASS);
-    wr_row = LlrRowW'(7);
+    wr_row = llr_level_row(s1_op_q.level, s1_op_q.chunk);
     wr_lane_en = '1;
-    case (s1_op_q.level)
-      LogNW'(8): wr_row = LlrRowW'(s1_op_q.chunk);
-      LogNW'(7): wr_row = LlrRowW'(4) + LlrRowW'(s1_op_q.chunk);
-      LogNW'(6): wr_row = LlrRowW'(6);
-      default: begin
-        wr_lane_en = '0;
-        for (int lane = 0; lane < FgWidth; lane++) begin
-          if (lane >= (1 << s1_op_q.level) && lane < (2 << s1_op_q.level)) begin
-            wr_lane_en[lane] = 1'b1;
-          end
+    if (s1_op_q.level < LogNW'(FgLogWidth) || s1_op_q.level >= LogNW'(DecLogNMax)) begin
+      wr_lane_en = '0;
+      for (int lane = 0; lane < FgWidth; lane++) begin
+        if (lane >= (1 << s1_op_q.level) && lane < (2 << s1_op_q.level)) begin
+          wr_lane_en[lane] = 1'b1;
         end
       end
-    endcase
+    end
     for (int path = 0; path < ListMax; path++) begin
       wr_data[path] = lane_place(out[path], s1_op_q.level);
     end

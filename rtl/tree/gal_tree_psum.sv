@@ -1,7 +1,7 @@
 module gal_tree_psum
   import gal_pkg::*;
 #(
-    localparam int unsigned ChunkSelW = LlrLevels - 1 - FgLogWidth
+    localparam int unsigned ChunkSelW = FgChunkSelW
 ) (
     input  logic                               clk,
     input  logic                               surv_valid,
