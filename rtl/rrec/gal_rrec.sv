@@ -28,7 +28,6 @@ module gal_rrec
   localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned BeatIdxW = DecLogNMax - LaneW;
   localparam int unsigned LogNCount = DecLogNMax - DecLogNMin + 1;
-  localparam int unsigned RootRows = DecNMax / FgWidth;
   localparam int unsigned BeatCount = DecNMax / GatherLanes;
   localparam int unsigned Segments = DecNMax / Lanes;
   localparam int unsigned SegW = $clog2(Segments);
@@ -81,11 +80,12 @@ module gal_rrec
       5'd31
   };
 
-  // The root buffer is 32 segments of 16 entries, and entry 16 * g + (j ^ SlotSwizzle[g]) is
-  // slot j of segment g. Slot j is fed by one write lane only. The swizzle is printed by
-  // gal_rrec_slot_gen.py, which searches for one under which no aligned beat of any code
-  // length puts two lanes into the same slot.
-  localparam logic [LaneW-1:0] SlotSwizzle[Segments] = '{
+  // The root buffer is DecNMax / 16 segments of 16 entries, and entry 16 * g + (j ^
+  // SlotSwizzle[g]) is slot j of segment g. Slot j is fed by one write lane only. The swizzle
+  // is printed by gal_rrec_slot_gen.py for N = 512, which searches for one under which no
+  // aligned beat of any code length puts two lanes into the same slot. A build with a smaller
+  // DecNMax uses the first entries, as segment g only holds codes of N above 16 * g.
+  localparam logic [LaneW-1:0] SlotSwizzle[32] = '{
       4'd0,
       4'd12,
       4'd0,

@@ -57,7 +57,7 @@ def search():
 
 def main():
     swizzle = search()
-    print("  localparam logic [LaneW-1:0] SlotSwizzle[Segments] = '{")
+    print(f"  localparam logic [LaneW-1:0] SlotSwizzle[{SEGMENTS}] = '{{")
     print(",\n".join(f"      4'd{value}" for value in swizzle))
     print("  };")
 
