@@ -32,7 +32,7 @@ module gal_cons_rank
   localparam int unsigned WalkStages = 9;
   localparam int unsigned PassLanes = EncMaskBeat;
   localparam int unsigned PassLaneW = $clog2(PassLanes);
-  localparam int unsigned LenW = PosW + 5;
+  localparam int unsigned LenW = (PosW + 5 > EW) ? PosW + 5 : EW;
   localparam int unsigned WeightW = $clog2(PosW + 1);
   localparam int unsigned PrefixW = WalkLaneW + 1;
   localparam int unsigned GroupLanes = 4;
