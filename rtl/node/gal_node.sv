@@ -33,6 +33,7 @@ module gal_node
   localparam int unsigned MagW = LlrW - 1;
   localparam int unsigned SumW = MagW + FgLogWidth;
   localparam int unsigned FlipMax = ListMax - 1;
+  localparam int unsigned FlipNext = (FlipMax > 1) ? 1 : 0;
   localparam int unsigned StepW = $clog2(4 * ListMax);
   localparam int unsigned SpcLanes = 4;
   localparam int unsigned LaneMax = 8;
@@ -483,7 +484,7 @@ module gal_node
         end else if (flipped[slot]) begin
           x_q[slot][flip_pos_q[parent[slot]][0]] <= !x_q[parent[slot]][flip_pos_q[parent[slot]][0]];
         end
-        for (int step = 0; step < FlipMax - 1; step++) begin
+        for (int step = 0; step + 1 < FlipMax; step++) begin
           flip_pos_q[slot][step] <= flip_pos_q[parent[slot]][step+1];
           flip_mag_q[slot][step] <= flip_mag_q[parent[slot]][step+1];
         end
@@ -539,7 +540,7 @@ module gal_node
           node_sort_cand.cand[CandPerPath*slot].metric <= sort_eng_surv.metric[slot];
           node_sort_cand.cand[CandPerPath*slot+1].valid <= sort_eng_surv.valid[slot];
           node_sort_cand.cand[CandPerPath*slot+1].metric <= pm_add(
-              sort_eng_surv.metric[slot], (SumW + 1)'(flip_mag_q[parent[slot]][1])
+              sort_eng_surv.metric[slot], (SumW + 1)'(flip_mag_q[parent[slot]][FlipNext])
           );
         end
       end else if (issue_late) begin
