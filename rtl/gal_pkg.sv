@@ -5,19 +5,19 @@ package gal_pkg;
 
   // build, each base size overridable by a define for the layout builds
 `ifndef GAL_DEC_LOG_N_MAX
-`define GAL_DEC_LOG_N_MAX 9
+  `define GAL_DEC_LOG_N_MAX 9
 `endif
 `ifndef GAL_ENC_LOG_N_MAX
-`define GAL_ENC_LOG_N_MAX 10
+  `define GAL_ENC_LOG_N_MAX 10
 `endif
 `ifndef GAL_LIST_MAX
-`define GAL_LIST_MAX 8
+  `define GAL_LIST_MAX 8
 `endif
 `ifndef GAL_NODE_MAX
-`define GAL_NODE_MAX 32
+  `define GAL_NODE_MAX 32
 `endif
 `ifndef GAL_FG_WIDTH
-`define GAL_FG_WIDTH 64
+  `define GAL_FG_WIDTH 64
 `endif
   localparam int unsigned DecLogNMin = 5;
   localparam int unsigned DecLogNMax = `GAL_DEC_LOG_N_MAX;

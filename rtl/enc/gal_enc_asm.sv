@@ -221,8 +221,8 @@ module gal_enc_asm
             seg_q <= start_seg;
             buffer_q <= start_buffer;
             crc_long_q <= start_crc_long;
-            beats_left_q <= (start_n_log2 > LogNW'($clog2(EncMaskBeat))) ?
-                EncChunkW'((1 << (start_n_log2 - LogNW'($clog2(EncMaskBeat)))) - 1) : '0;
+            beats_left_q <= (start_n_log2 > LogNW'(LaneW)) ?
+                EncChunkW'((1 << (start_n_log2 - LogNW'(LaneW))) - 1) : '0;
           end
         end
         ASM_FILL: state_q <= ASM_SKIP;
