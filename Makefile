@@ -10,6 +10,16 @@ YOSYS ?= yosys
 TOP := gal_top
 RTL_F := rtl/gal.f
 
+# a named build of gal_pkg from syn/builds.mk (make test-rrec LAYOUT_BUILD=n256), or its defines
+# given whole (BUILD_DEFINES="GAL_LIST_MAX=4"); full size when neither is given
+include syn/builds.mk
+LAYOUT_BUILD ?=
+BUILD_DEFINES ?= $(BUILD_DEFINES_$(LAYOUT_BUILD))
+BUILD_VFLAGS = $(addprefix +define+,$(BUILD_DEFINES))
+
+# a base size of the build: $(call build_size,GAL_LIST_MAX,8)
+build_size = $(or $(patsubst $(1)=%,%,$(filter $(1)=%,$(BUILD_DEFINES))),$(2))
+
 # builds and test runs use every core unless told otherwise
 JOBS ?= $(shell nproc)
 
@@ -46,17 +56,26 @@ QUICK_BUILDS := $(DMA_BUILD)/obj/Vgal_dma_tb $(DMA_BUILD)/ram_array/Vgal_ram_tb 
   $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb
 $(QUICK_BUILDS): export OPT := $(QUICK_OPT)
 
-.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-route pnr-report
+.PHONY: all lint lint-verilator lint-slang lint-builds elab test test-builds synth pnr pnr-route \
+  pnr-report
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-builds
 
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -F $(RTL_F)
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -F $(RTL_F) $(BUILD_VFLAGS)
 
 lint-slang:
-	$(SLANG) --top $(TOP) -F $(RTL_F)
+	$(SLANG) --top $(TOP) -F $(RTL_F) $(addprefix -D ,$(BUILD_DEFINES))
+
+# every layout build, linted whole
+lint-builds: $(addprefix lint-build-,$(LAYOUT_BUILDS))
+
+lint-build-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -F $(RTL_F) \
+	  $(addprefix +define+,$(BUILD_DEFINES_$*))
+	$(SLANG) --top $(TOP) -F $(RTL_F) $(addprefix -D ,$(BUILD_DEFINES_$*))
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -77,6 +96,21 @@ test:
 	  echo "$$(( $$(date +%s) - start )) s" > $(BUILD)/test/{}.seconds'
 	@for t in $(TEST_TARGETS); do echo "== $$t ($$(cat $(BUILD)/test/$$t.seconds))"; cat $(BUILD)/test/$$t.out; done
 	@python3 dv/summarize.py $(BUILD)/test dv/known_failures.txt
+
+# unit tests of the layout units at their layout builds, each build in its own folder. Not part
+# of test or CI
+BUILD_TESTS_list2 := test-crc
+BUILD_TESTS_list2-n128 := test-engine
+BUILD_TESTS_n256 := test-rrec
+BUILD_TESTS_enc-n256 := test-cons test-enc
+
+test-builds:
+	@status=0; \
+	$(foreach b,$(LAYOUT_BUILDS),for t in $(BUILD_TESTS_$(b)); do \
+	  echo "== $$t at $(b)"; \
+	  $(MAKE) --no-print-directory $$t LAYOUT_BUILD=$(b) BUILD=$(BUILD)/builds/$(b) || status=1; \
+	done; ) \
+	exit $$status
 
 # layout of one unit from the shared config: make pnr UNIT=gal_sort
 UNIT ?= gal_sort
@@ -107,14 +141,14 @@ pnr-report:
 	python3 syn/pnr_report.py $(PNR_WORK) $(UNIT)
 
 # synthesis and pre-placement timing of the whole design or of one unit:
-# make synth [SYNTH_TOP=<module>]
+# make synth [SYNTH_TOP=<module>] [LAYOUT_BUILD=<build>]
 SYNTH_TOP ?= $(TOP)
 SYNTH_F = $(if $(filter $(TOP),$(SYNTH_TOP)),$(RTL_F),rtl/$(patsubst gal_%,%,$(SYNTH_TOP))/$(patsubst gal_%,%,$(SYNTH_TOP)).f)
-SYNTH_WORK = $(abspath $(BUILD)/synth/$(SYNTH_TOP))
+SYNTH_WORK = $(abspath $(BUILD)/synth/$(SYNTH_TOP)$(if $(LAYOUT_BUILD),-$(LAYOUT_BUILD)))
 SYNTH_FLOW = $(MAKE) -C $(SYNTH_WORK) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(SYNTH_TOP) \
   UNIT_F=$(abspath $(SYNTH_F)) SYNTH_HIERARCHICAL=1 \
-  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(NUM_CORES)
+  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(NUM_CORES) $(if $(LAYOUT_BUILD),LAYOUT_BUILD=$(LAYOUT_BUILD))
 
 synth:
 	@mkdir -p $(SYNTH_WORK)

@@ -9,13 +9,14 @@ export VERILOG_FILES = $(SYN_DIR)../rtl/gal_pkg.sv $(shell $(SYN_DIR)files.sh $(
   $(filter-out %/gal_pkg.sv %/common/%,$(shell $(SYN_DIR)files.sh $(UNIT_F)))
 export VERILOG_DEFINES = -D GAL_ASAP7_MACROS
 
-# units past 40,000 cells are laid out at the reduced build of gal_pkg, and synthesized at full size
-PNR_REDUCED_UNITS = gal_tree gal_crc gal_enc gal_rrec
+# units past 40,000 cells are laid out at their layout build of gal_pkg. make synth takes the
+# build named by LAYOUT_BUILD, full size unless given
+include $(SYN_DIR)builds.mk
 ifeq ($(GAL_LAYOUT),1)
-ifneq ($(filter $(DESIGN_NAME),$(PNR_REDUCED_UNITS)),)
-export VERILOG_DEFINES += -D GAL_PNR_REDUCED
+LAYOUT_BUILD ?= $(LAYOUT_BUILD_$(DESIGN_NAME))
 endif
-endif
+BUILD_DEFINES ?= $(BUILD_DEFINES_$(LAYOUT_BUILD))
+export VERILOG_DEFINES += $(addprefix -D ,$(BUILD_DEFINES))
 
 export SDC_FILE = $(SYN_DIR)constraint.sdc
 

@@ -102,7 +102,7 @@ def run_row(row):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for item in ("rtl", "dv", "Makefile"):
+    for item in ("rtl", "dv", "syn", "Makefile"):
         source = ROOT / item
         if source.is_dir():
             shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build"))
