@@ -310,7 +310,7 @@ int gal_node_class_match(int node_class, int level, uint32_t info_mask) {
   int size = 1 << level;
   uint32_t full;
 
-  if (level > 5) return node_class == GAL_NODE_RATE0 && info_mask == 0;
+  if (size > GAL_NODE_MAX) return node_class == GAL_NODE_RATE0 && info_mask == 0;
   full = size == 32 ? 0xffffffffu : ((1u << size) - 1);
   switch (node_class) {
     case GAL_NODE_RATE0:
@@ -360,7 +360,7 @@ static void schedule_visit(schedule_ctx_t *ctx, int level, int index) {
     node_class = all_frozen ? GAL_NODE_RATE0 : GAL_NODE_RATE1;
   } else if (all_frozen) {
     if (ctx->class_mask & (1u << GAL_NODE_RATE0)) node_class = GAL_NODE_RATE0;
-  } else if (level <= 5) {
+  } else if (size <= GAL_NODE_MAX) {
     int c;
     for (c = GAL_NODE_RATE1; c < GAL_NODE_CLASSES; c++)
       if ((ctx->class_mask & (1u << c)) &&
@@ -1171,7 +1171,7 @@ int gal_node_decode_single(int node_class, int level, const int16_t *llr,
   int size = 1 << level, s, count = 0, k;
   int16_t root[GAL_NODE_MAX];
 
-  if (level > 5 || !valid_list_size(list_size)) return -1;
+  if ((1 << level) > GAL_NODE_MAX || !valid_list_size(list_size)) return -1;
   for (k = 0; k < size; k++) root[k] = llr[k];
   dec = decoder_new(level, frozen, root, list_size);
   node.level = level;

@@ -18,7 +18,10 @@ extern "C" {
 #define GAL_K_MAX (GAL_A_MAX + GAL_CRC_LEN)
 #define GAL_E_MAX 8192
 #define GAL_RNTI_MAX 4
+/* a layout build with smaller nodes passes its own size */
+#ifndef GAL_NODE_MAX
 #define GAL_NODE_MAX 32
+#endif
 #define GAL_LLR_MAX 127
 #define GAL_CH_LLR_BITS 6
 #define GAL_PM_MAX 4095

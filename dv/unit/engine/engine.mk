@@ -3,7 +3,8 @@ ENGINE_TESTS := directed random noisy clean zero ties roots cover abort abort_fg
 ENGINE_SEEDS := 1 2
 ENGINE_VFLAGS := --binary --timing --assert -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_engine_tb \
-  -Idv/model -CFLAGS -I$(abspath dv/model)
+  -Idv/model -CFLAGS -I$(abspath dv/model) \
+  $(BUILD_VFLAGS) $(addprefix -CFLAGS -D,$(filter GAL_NODE_MAX=%,$(BUILD_DEFINES)))
 ENGINE_C := dv/model/gal_model.c dv/model/gal_model_dpi.c dv/unit/engine/gal_engine_tb_dpi.c
 ENGINE_CHK := dv/chk/gal_tree_chk.sv dv/chk/gal_node_chk.sv dv/chk/gal_sort_chk.sv \
   dv/chk/gal_crc_chk.sv
@@ -46,6 +47,9 @@ test-engine: $(ENGINE_BUILD)/obj/Vgal_engine_tb
 	  if [ $$rc -eq 0 ] && grep -q "^TEST engine_$$test PASS" $$out \
 	    && ! grep -q -E "Assertion failed|%Error" $$out; then \
 	    verdict="TEST engine_$$test.$$seed PASS"; \
+	    status=0; \
+	  elif [ $$rc -eq 0 ] && grep -q "^TEST engine_$$test SKIP" $$out; then \
+	    verdict="TEST engine_$$test.$$seed SKIP"; \
 	    status=0; \
 	  else \
 	    verdict="TEST engine_$$test.$$seed FAIL (exit $$rc, see $$out)"; \

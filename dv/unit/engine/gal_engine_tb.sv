@@ -249,6 +249,7 @@ module gal_engine_tb
   string trace_file;
   int trace_lines_used = 0;
   int cases_run = 0;
+  int cases_skipped = 0;
   int ready_percent = 100;
   int event_log = 0;
 
@@ -495,8 +496,8 @@ module gal_engine_tb
   // per class: loop cycles from a node's first candidates to its last survivors, list steps,
   // and nodes reached at sizes 8, 16 and 32 for each list size
   localparam int unsigned Classes = 9;
-  localparam int unsigned CellSizes = 3;
-  localparam int unsigned ListSizes = 4;
+  localparam int unsigned CellSizes = NodeLogMax - 2;
+  localparam int unsigned ListSizes = $clog2(ListMax) + 1;
   function automatic string class_name(input int node_class);
     case (node_class)
       0: return "RATE0";
@@ -749,6 +750,11 @@ module gal_engine_tb
     int nodes_unused;
     int decided_unused;
     int early_end;
+    // a code or list size above the build is left out and counted
+    if (job.n_log2 > int'(DecLogNMax) || job.list_size > int'(ListMax)) begin
+      cases_skipped++;
+      return;
+    end
     buffer = cases_run % 2;
     cases_run++;
 
@@ -1012,7 +1018,7 @@ module gal_engine_tb
       end
       a = pick_a(n_log2, e);
       if (a < 0) continue;
-      list_size = 1 << $urandom_range(3);
+      list_size = 1 << $urandom_range(ListSizes - 1);
       job = make_job(a, e, list_size, kind);
       start_job(job);
     end
@@ -1026,9 +1032,15 @@ module gal_engine_tb
   task automatic find_code(input int node_class, input int level, output int a, output int e);
     int records[1536];
     int count;
+    int k;
+    int code_n;
+    int mode;
+    int interleave[164];
     for (int tries = 0; tries < 20000; tries++) begin
       a = 1 + int'($urandom_range(DciAMax - 1));
-      e = a + 24 + int'($urandom_range(1024 - a - 24));
+      e = a + 24 + int'($urandom_range(2 * DecNMax - a - 24));
+      if (gal_engine_tb_code(a, e, k, code_n, mode, interleave) != 0) continue;
+      if (code_n > int'(DecLogNMax)) continue;
       count = gal_model_schedule(a, e, ClassMaskBuild, records, 512);
       for (int i = 0; i < count; i++) begin
         if (records[3*i] == level && records[3*i+2] == node_class) return;
@@ -1058,10 +1070,19 @@ module gal_engine_tb
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
+    // the benchmark and noise codes are N = 512 at L = 8, and the root codes are one node of 32
+    if (((test_name == "bench" || test_name == "noise") && (DecNMax < 512 || ListMax < 8))
+        || (test_name == "roots" && NodeMax < 32)) begin
+      $display("ENGINE %s: left out, as this build holds N = %0d, L = %0d and node size %0d",
+               test_name, DecNMax, ListMax, NodeMax);
+      $display("TEST engine_%s SKIP", test_name);
+      $finish;
+    end
+
     case (test_name)
       "directed": begin
         // smallest and largest codes, a root that is one node, every list size
-        for (int list_log2 = 0; list_log2 < 4; list_log2++) begin
+        for (int list_log2 = 0; list_log2 < ListSizes; list_log2++) begin
           start_job(make_job(8, 32, 1 << list_log2, LLR_CLEAN));
           start_job(make_job(40, 512, 1 << list_log2, LLR_NOISY));
           start_job(make_job(20, 64, 1 << list_log2, LLR_ZERO));
@@ -1127,10 +1148,10 @@ module gal_engine_tb
       end
       "abort": begin
         for (int c = 0; c < 12; c++) begin
-          job = make_job(40, 512, 8, LLR_NOISY);
+          job = make_job(40, DecNMax, ListMax, LLR_NOISY);
           job.abort_delay = int'($urandom_range(350));
           start_job(job);
-          start_job(make_job(30, 256, 1 << $urandom_range(3), LLR_NOISY));
+          start_job(make_job(30, DecNMax / 2, 1 << $urandom_range(ListSizes - 1), LLR_NOISY));
         end
         drain();
       end
@@ -1139,7 +1160,7 @@ module gal_engine_tb
         // waiting at the start handshake
         for (int c = 0; c < 16; c++) begin
           int wait_ops;
-          job = make_job(40, 512, 8, LLR_NOISY);
+          job = make_job(40, DecNMax, ListMax, LLR_NOISY);
           job.abort_delay = 0;
           job.abort_pulse = 1;
           start_job(job);
@@ -1153,7 +1174,7 @@ module gal_engine_tb
           srch_eng_abort <= 1'b1;
           @(posedge clk);
           srch_eng_abort <= 1'b0;
-          start_job(make_job(30, 256, 1 << $urandom_range(3), LLR_NOISY));
+          start_job(make_job(30, DecNMax / 2, 1 << $urandom_range(ListSizes - 1), LLR_NOISY));
           drain();
         end
         $display("ENGINE abort_fg: %0d of 16 aborts found two f/g operations in flight",
@@ -1163,7 +1184,7 @@ module gal_engine_tb
       "reset": begin
         // reset in mid-decode, then decodes from a clean start
         for (int c = 0; c < 4; c++) begin
-          job = make_job(40, 512, 8, LLR_NOISY);
+          job = make_job(40, DecNMax, ListMax, LLR_NOISY);
           start_job(job);
           repeat (20 + $urandom_range(600)) @(posedge clk);
           rst_n <= 1'b0;
@@ -1178,7 +1199,7 @@ module gal_engine_tb
           checking_steps = 0;
           rst_n <= 1'b1;
           @(posedge clk);
-          start_job(make_job(30, 128, 1 << $urandom_range(3), LLR_CLEAN));
+          start_job(make_job(30, 128, 1 << $urandom_range(ListSizes - 1), LLR_CLEAN));
           drain();
         end
       end
@@ -1187,9 +1208,10 @@ module gal_engine_tb
         // default threshold and with random ones; RTL and model must end on the same list step
         for (int c = 0; c < 30; c++) begin
           int e;
+          int list_size;
           e = (c % 3 == 0) ? 432 : (c % 3 == 1) ? 864 : 1728;
-          job = make_job(40, e, (c % 5 == 4) ? 1 << $urandom_range(2) : 8,
-                         (c % 4 == 3) ? LLR_NOISY : LLR_NOISE);
+          list_size = (c % 5 == 4) ? 1 << $urandom_range(ListSizes - 2) : ListMax;
+          job = make_job(40, e, list_size, (c % 4 == 3) ? LLR_NOISY : LLR_NOISE);
           job.threshold = (c % 3 == 2) ? int'($urandom_range(1, 16'hffff)) : AbandonDefault;
           start_job(job);
         end
@@ -1201,7 +1223,8 @@ module gal_engine_tb
           e = (1 << n_log2) / 2 + int'($urandom_range(1 << n_log2));
           a = pick_a(n_log2, e);
           if (a < 0) continue;
-          job = make_job(a, e, 1 << $urandom_range(3), (c % 2 == 0) ? LLR_NOISE : LLR_NOISY);
+          job = make_job(a, e, 1 << $urandom_range(ListSizes - 1),
+                         (c % 2 == 0) ? LLR_NOISE : LLR_NOISY);
           job.threshold = int'($urandom_range(1, 16'hffff));
           start_job(job);
         end
@@ -1264,6 +1287,8 @@ module gal_engine_tb
     if (aborts_late != 0) $display("ENGINE %s: %0d aborts came after the decode's end", test_name,
                                    aborts_late);
     print_class_steps();
+    $display("ENGINE %s: skipped %0d cases above N = %0d or L = %0d", test_name, cases_skipped,
+             DecNMax, ListMax);
     if (cases_run == 0) fail("no case ran");
     if (errors == 0) $display("TEST engine_%s PASS (%0d decodes)", test_name, cases_run);
     else $display("TEST engine_%s FAIL (%0d errors)", test_name, errors);
