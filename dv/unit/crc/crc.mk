@@ -2,7 +2,11 @@ CRC_BUILD := $(BUILD)/crc
 CRC_TESTS := clean flips dense lineage crcpos rnti abort accsat reset close abandon abandon_random
 CRC_SEEDS := 1 2
 CRC_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique --top-module gal_crc_tb
+  --x-initial unique --x-assign unique --top-module gal_crc_tb \
+  $(BUILD_VFLAGS)
+
+# list size and log2 of N of the build, which the case generator fits its decodes to
+CRC_BUILD_SIZES := $(call build_size,GAL_LIST_MAX,8) $(call build_size,GAL_DEC_LOG_N_MAX,9)
 
 .PHONY: test-crc
 
@@ -23,15 +27,20 @@ test-crc: $(CRC_BUILD)/obj/Vgal_crc_tb
 	  for seed in $(CRC_SEEDS); do \
 	    cases=$(CRC_BUILD)/$$test.$$seed.cases; \
 	    out=$(CRC_BUILD)/$$test.$$seed.txt; \
-	    if ! python3 dv/unit/crc/gal_crc_cases.py $$test $$seed $$cases > $$out 2>&1; then \
+	    if ! python3 dv/unit/crc/gal_crc_cases.py $$test $$seed $$cases $(CRC_BUILD_SIZES) > $$out 2>&1; then \
 	      echo "TEST crc_$$test.$$seed FAIL (case generator, see $$out)"; \
 	      status=1; \
+	      continue; \
+	    fi; \
+	    if ! grep -q "^case" $$cases; then \
+	      echo "TEST crc_$$test.$$seed SKIP (every decode is above L = $(word 1,$(CRC_BUILD_SIZES)), $$(head -1 $$cases))"; \
 	      continue; \
 	    fi; \
 	    timeout 600 $(CRC_BUILD)/obj/Vgal_crc_tb +TEST=$$test +SEED=$$seed +CASES=$$cases \
 	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
 	    rc=$$?; \
 	    if [ $$rc -eq 0 ] && grep -q "^TEST crc_$$test PASS" $$out; then \
+	      grep "^crc skipped" $$out | grep -v "skipped 0 " | sed "s/^/crc_$$test.$$seed: /"; \
 	      echo "TEST crc_$$test.$$seed PASS"; \
 	    else \
 	      echo "TEST crc_$$test.$$seed FAIL (exit $$rc, see $$out)"; \

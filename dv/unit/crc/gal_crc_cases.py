@@ -9,7 +9,11 @@ nr_polar.dci_crc) and the input interleaver of py3gpp
 (helper.polar_precode_interleave). The abandonment rule is computed here
 from its definition in the decoder chapter.
 
-Usage: gal_crc_cases.py <test> <seed> <output file>
+Usage: gal_crc_cases.py <test> <seed> <output file> [<list max> <log2 of N max>]
+
+A smaller build of the package is given by its list size and N. The scenarios
+are drawn as for the full build, and a decode above the build is left out and
+counted in the first line of the file.
 """
 
 import os
@@ -525,10 +529,46 @@ def generate(test, seed):
     return out
 
 
+# lines with one entry per path slot: the position of the first slot entry and the groups of
+# LIST_MAX entries from there
+SLOT_FIELDS = {"rel": (2, 1), "map": (2, 2), "bits": (3, 1), "flags": (3, 1)}
+
+
+def fit_build(lines, list_max, log_n_max):
+    """Drops the decodes above the build and cuts the slot entries down to its list size."""
+    out = []
+    skipped = 0
+    keep = True
+    for line in lines:
+        words = line.split()
+        if words[0] == "case":
+            list_log2, n_log2 = int(words[3]), int(words[12])
+            keep = (1 << list_log2) <= list_max and n_log2 <= log_n_max
+            skipped += not keep
+        elif words[0] == "done":
+            keep = True
+        if not keep:
+            continue
+        if words[0] in SLOT_FIELDS and list_max < LIST_MAX:
+            first, groups = SLOT_FIELDS[words[0]]
+            kept = words[:first]
+            for group in range(groups):
+                start = first + group * LIST_MAX
+                kept += words[start:start + list_max]
+            kept += words[first + groups * LIST_MAX:]
+            line = " ".join(kept)
+        out.append(line)
+    return ["skipped %d" % skipped] + out
+
+
 def main():
-    if len(sys.argv) != 4:
+    if len(sys.argv) not in (4, 6):
         raise SystemExit(__doc__)
     lines = generate(sys.argv[1], int(sys.argv[2]))
+    list_max, log_n_max = LIST_MAX, 9
+    if len(sys.argv) == 6:
+        list_max, log_n_max = int(sys.argv[4]), int(sys.argv[5])
+    lines = fit_build(lines, list_max, log_n_max)
     with open(sys.argv[3], "w") as handle:
         handle.write("\n".join(lines) + "\n")
 

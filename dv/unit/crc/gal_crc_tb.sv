@@ -235,6 +235,10 @@ module gal_crc_tb;
       end
 
       case (word)
+        "skipped": begin
+          code = $fscanf(fd, "%d", value);
+          $display("crc skipped %0d decodes above L = %0d or N = %0d", value, ListMax, DecNMax);
+        end
         "case": begin
           cases_read++;
           code = $fscanf(
