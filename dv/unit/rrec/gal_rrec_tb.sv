@@ -362,7 +362,7 @@ module gal_rrec_tb;
     gap_percent = 0;
     llr = new[1728];
     foreach (llr[k]) llr[k] = random_llr(10);
-    run_fill(1'b0, 9, RM_REPETITION, 1728, llr, 1'b0, 1'b1, stream_cycles);
+    run_fill(1'b0, DecLogNMax, RM_REPETITION, 1728, llr, 1'b0, 1'b1, stream_cycles);
     $display("rrec stream of 108 beats took %0d cycles, fill request to filled %0d cycles",
              stream_cycles, last_fill_cycles);
     checks++;

@@ -1,7 +1,8 @@
 RREC_BUILD := $(BUILD)/rrec
 RREC_SEEDS := 1 2 3
 RREC_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique --top-module gal_rrec_tb
+  --x-initial unique --x-assign unique --top-module gal_rrec_tb \
+  $(BUILD_VFLAGS)
 
 .PHONY: test-rrec
 
