@@ -4,7 +4,8 @@ CONS_CASES := dv/tests/cases/cons_pi.txt dv/tests/cases/cons_enc.txt
 CONS_C := dv/model/gal_model.c dv/model/gal_model_dpi.c
 CONS_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_cons_tb -Idv/model \
-  -CFLAGS -I$(abspath dv/model)
+  -CFLAGS -I$(abspath dv/model) \
+  $(BUILD_VFLAGS) $(addprefix -CFLAGS -D,$(filter GAL_NODE_MAX=%,$(BUILD_DEFINES)))
 CONS_SRC := rtl/gal_pkg.sv -F rtl/common/common.f -F rtl/cons/cons.f dv/chk/gal_stream_chk.sv \
   dv/chk/gal_cons_chk.sv dv/unit/cons/gal_cons_tb.sv dv/unit/cons/gal_cons_tb_bind.sv $(CONS_C)
 CONS_DEPS := rtl/gal_pkg.sv rtl/cons/cons.f $(wildcard rtl/cons/*.sv) $(wildcard rtl/common/*.sv) \
@@ -33,7 +34,7 @@ test-cons: $(CONS_BUILD)/obj/Vgal_cons_tb $(CONS_CASES)
 	  timeout 600 $(CONS_BUILD)/$$variant/Vgal_cons_tb +seed=$$seed \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
 	  rc=$$?; \
-	  grep -E "^cons (build|encoder)" $$out | sed "s/^/$$variant seed $$seed: /"; \
+	  grep -E "^cons (build|encoder|skipped)" $$out | sed "s/^/$$variant seed $$seed: /"; \
 	  for test in cons_params cons_build cons_enc cons_mixed; do \
 	    if [ $$rc -eq 0 ] && grep -q "^TEST $$test PASS" $$out && grep -q "^TEST cons PASS" $$out \
 	      && ! grep -q -E "Assertion failed|%Error" $$out; then \

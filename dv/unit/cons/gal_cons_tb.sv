@@ -54,6 +54,10 @@ module gal_cons_tb;
   int seed = 1;
   int errors = 0;
   int checks = 0;
+  // codes above the build's N, left out and counted
+  int enc_skipped = 0;
+  int params_skipped = 0;
+  int builds_skipped = 0;
   longint cycle = 0;
   string cases_dir = "dv/tests/cases";
   int pi_table[DciKMax+1][$];
@@ -161,6 +165,10 @@ module gal_cons_tb;
         fail({"unparsed line in cons_enc.txt: ", line});
         continue;
       end
+      if (c.n_log2 > int'(EncLogNMax)) begin
+        enc_skipped++;
+        continue;
+      end
       c.beats = (c.n_log2 > 6) ? (1 << (c.n_log2 - 6)) : 1;
       // the masks follow the sixth field
       offset  = 0;
@@ -262,7 +270,10 @@ module gal_cons_tb;
           int mode;
           int status = gal_model_code_params(a, e, n_log2, mode);
           checks++;
-          if (status < 0) begin
+          if (status >= 0 && n_log2 > int'(DecLogNMax)) begin
+            checks--;
+            params_skipped++;
+          end else if (status < 0) begin
             if (code_rsp.valid_code) fail($sformatf("A=%0d E=%0d: valid_code for K > E", a, e));
           end else if (!code_rsp.valid_code || int'(code_rsp.n_log2) != n_log2
                        || int'(code_rsp.mode) != mode) begin
@@ -331,6 +342,11 @@ module gal_cons_tb;
 
     if (gal_model_code_params(a, e, n_log2, mode) < 0) begin
       fail($sformatf("test drew an invalid code A=%0d E=%0d", a, e));
+      return;
+    end
+    if (n_log2 > int'(DecLogNMax)) begin
+      builds_skipped++;
+      build_cycles = 0;
       return;
     end
     count = gal_model_schedule(a, e, int'(ClassEnable), records, 512);
@@ -668,12 +684,12 @@ module gal_cons_tb;
           do @(posedge clk); while (!(mask_valid && mask.last));
           latency = int'(cycle - start_cycle);
           mask_ready <= 1'b0;
-          $display("cons encoder request N=1024 K=%0d E=%0d to last mask beat: %0d cycles",
+          $display("cons encoder request N=%0d K=%0d E=%0d to last mask beat: %0d cycles", EncNMax,
                    enc_cases[i].k, enc_cases[i].e, latency);
         end
       end
       checks++;
-      if (latency < 0) fail("no N=1024 encoder case");
+      if (latency < 0) fail($sformatf("no N=%0d encoder case", EncNMax));
     end
 
     begin
@@ -710,6 +726,9 @@ module gal_cons_tb;
       $display("TEST cons_mixed %s", (errors == errors_before) ? "PASS" : "FAIL");
     end
 
+    $display("cons skipped %0d encoder cases above N = %0d", enc_skipped, EncNMax);
+    $display("cons skipped %0d code checks and %0d builds above N = %0d", params_skipped,
+             builds_skipped, DecNMax);
     $display("cons %0d checks, %0d errors", checks, errors);
     $display("TEST cons %s", (errors == 0 && checks > 0) ? "PASS" : "FAIL");
     $finish;

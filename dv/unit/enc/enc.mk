@@ -2,7 +2,8 @@ ENC_BUILD := $(BUILD)/enc
 ENC_SEEDS := 1 2
 ENC_CASES := $(ENC_BUILD)/cases.txt
 ENC_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique --top-module gal_enc_tb
+  --x-initial unique --x-assign unique --top-module gal_enc_tb \
+  $(BUILD_VFLAGS)
 ENC_SRC := rtl/gal_pkg.sv -F rtl/common/common.f -F rtl/enc/enc.f dv/chk/gal_stream_chk.sv \
   dv/chk/gal_enc_chk.sv dv/unit/enc/gal_enc_tb.sv dv/unit/enc/gal_enc_tb_bind.sv
 ENC_CONS_SRC := -F rtl/cons/cons.f
@@ -38,12 +39,14 @@ test-enc: $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb $(ENC_CASES
 	  timeout 900 $(ENC_BUILD)/$$variant/Vgal_enc_tb +seed=$$seed +cases=$(ENC_CASES) \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
 	  rc=$$?; \
-	  grep -E "^enc (latency|rate)" $$out | sed "s/^/$$variant seed $$seed: /"; \
+	  grep -E "^enc (latency|rate)|^enc: .*skipped [1-9]|left out" $$out | sed "s/^/$$variant seed $$seed: /"; \
 	  for test in enc_grid enc_two_seg enc_wr_backpressure enc_abort enc_evt_full enc_read_err \
 	      enc_write_err enc_reset enc_latency enc_rate; do \
 	    if [ $$rc -eq 0 ] && grep -q "^TEST $$test PASS" $$out && grep -q "^TEST enc PASS" $$out \
 	      && ! grep -q -E "Assertion failed|%Error" $$out; then \
 	      echo "TEST $$test.$$variant.$$seed PASS"; \
+	    elif [ $$rc -eq 0 ] && grep -q "^TEST $$test SKIP" $$out && grep -q "^TEST enc PASS" $$out; then \
+	      echo "TEST $$test.$$variant.$$seed SKIP"; \
 	    else \
 	      echo "TEST $$test.$$variant.$$seed FAIL (exit $$rc, see $$out)"; \
 	      status=1; \

@@ -122,6 +122,8 @@ module gal_enc_tb;
   longint cycle = 0;
   string case_file = "build/enc/cases.txt";
   case_t cases[$];
+  int cases_skipped = 0;
+  int two_seg_cases = 0;
   logic [MaskBits-1:0] mask_frozen[string];
   logic [MaskBits-1:0] mask_pc[string];
 
@@ -228,7 +230,9 @@ module gal_enc_tb;
         mask_pc[key] = pc;
       end else if (word == "out") begin
         code = $fscanf(fd, "%h", item.out);
-        cases.push_back(item);
+        // a code above the build's N is left out and counted
+        if (item.n_log2 > int'(EncLogNMax)) cases_skipped++;
+        else cases.push_back(item);
       end else begin
         $display("ERROR unparsed word %s in %s", word, case_file);
         errors++;
@@ -782,11 +786,11 @@ module gal_enc_tb;
   endtask
 
   function automatic bit big_single(int index);
-    return cases[index].segs == 1 && cases[index].n_log2 == 10;
+    return cases[index].segs == 1 && cases[index].n_log2 == int'(EncLogNMax);
   endfunction
 
   function automatic bit big_double(int index);
-    return cases[index].segs == 2 && cases[index].n_log2 == 10;
+    return cases[index].segs == 2 && cases[index].n_log2 == int'(EncLogNMax);
   endfunction
 
   initial begin
@@ -808,7 +812,9 @@ module gal_enc_tb;
     void'($urandom(seed));
     #0.5 rst_n = 1'b0;
     load_cases();
-    $display("enc: %0d cases from %s, seed %0d", cases.size(), case_file, seed);
+    $display("enc: %0d cases from %s, seed %0d, skipped %0d cases above N = %0d", cases.size(),
+             case_file, seed, cases_skipped, EncNMax);
+    foreach (cases[i]) if (big_double(i)) two_seg_cases++;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -822,7 +828,8 @@ module gal_enc_tb;
     wait_idle("enc_grid");
     report("enc_grid", errors_at_start, cases.size());
 
-    // two N=1024 segments per job, back to back at full rate
+    // two N=1024 segments per job, back to back at full rate. Two segments take N = 512 at
+    // least, so a build below that has none
     errors_at_start = errors;
     phase_first = job_count;
     set_knobs(100, 0, 0);
@@ -834,11 +841,16 @@ module gal_enc_tb;
       end
     end
     wait_idle("enc_two_seg");
-    if (count < 4) begin
-      $display("ERROR enc_two_seg: only %0d two-segment N=1024 cases", count);
-      errors++;
+    if (EncNMax < 512) begin
+      $display("enc_two_seg: left out, no two-segment code fits N = %0d", EncNMax);
+      $display("TEST enc_two_seg SKIP");
+    end else begin
+      if (count < 4) begin
+        $display("ERROR enc_two_seg: only %0d two-segment N=%0d cases", count, EncNMax);
+        errors++;
+      end
+      report("enc_two_seg", errors_at_start, count);
     end
-    report("enc_two_seg", errors_at_start, count);
 
     // slow codeword writes and late responses
     errors_at_start = errors;
@@ -910,7 +922,7 @@ module gal_enc_tb;
         count++;
       end
     end
-    if (count < 4) begin
+    if (count < 4 && EncNMax >= 512) begin
       $display("ERROR enc_abort: only %0d two-segment cases with an odd E_UCI", count);
       errors++;
     end
@@ -930,7 +942,10 @@ module gal_enc_tb;
     errors_at_start = errors;
     phase_first = job_count;
     set_knobs(100, 0, 0);
-    begin
+    if (EncNMax < 512) begin
+      $display("enc_evt_full: left out, no two-segment code fits N = %0d", EncNMax);
+      $display("TEST enc_evt_full SKIP");
+    end else begin
       int long_case;
       int short_case;
       longint start;
@@ -962,8 +977,8 @@ module gal_enc_tb;
         errors++;
       end
 `endif
+      report("enc_evt_full", errors_at_start, job_count - phase_first);
     end
-    report("enc_evt_full", errors_at_start, job_count - phase_first);
 
     // payload read error, then a clean job
     errors_at_start = errors;
