@@ -337,22 +337,11 @@ module gal_crc_tb;
           // flags and stop are looked at once the node's stop test is done; in dense and
           // close runs the next event follows at once and only the verdicts are checked
           if (dense || close_ends) begin
-            code = $fscanf(
-                fd,
-                "%s %x %x %x %x %x %x %x %x %x %x %d",
-                word,
-                valid,
-                fail,
-                mask[0],
-                mask[1],
-                mask[2],
-                mask[3],
-                mask[4],
-                mask[5],
-                mask[6],
-                mask[7],
-                all_flagged
-            );
+            code = $fscanf(fd, "%s %x %x", word, valid, fail);
+            for (int s = 0; s < ListMax; s++) begin
+              code = $fscanf(fd, "%x", mask[s]);
+            end
+            code = $fscanf(fd, "%d", all_flagged);
             continue;
           end
           while (u_dut.event_count != 0 || u_dut.seq_valid_q || u_dut.u_path.calc_busy) begin
