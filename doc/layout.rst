@@ -48,8 +48,8 @@ Unit settings
    * - Unit
      - Setting
      - Reason
-   * - gal_tree, gal_crc, gal_enc, gal_rrec
-     - ``GAL_PNR_REDUCED``
+   * - gal_rrec, gal_cons, gal_tree, gal_node, gal_crc, gal_enc
+     - their layout build (below)
      - past 40,000 cells at full size
    * - gal_sort
      - ``CORE_UTILIZATION`` 50
@@ -57,6 +57,117 @@ Unit settings
    * - all others
      - ``CORE_UTILIZATION`` 45, ``PLACE_DENSITY`` 0.60
      - shared default
+
+Layout builds
+-------------
+
+A unit past 40,000 cells at full size is laid out at a smaller build of
+``rtl/gal_pkg.sv``. Each base size of the package can be lowered by a define,
+and every width and table that depends on it is derived from it. A layout
+build is a named set of these defines in ``syn/builds.mk``, where each unit
+is given its build. ``make pnr`` takes the unit's build, and ``make synth
+SYNTH_TOP=<module> LAYOUT_BUILD=<build>`` synthesizes a unit at any build
+into ``build/synth/<module>-<build>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Package constant
+     - Full size
+   * - ``GAL_LIST_MAX``
+     - ``ListMax``
+     - 8
+   * - ``GAL_DEC_LOG_N_MAX``
+     - ``DecLogNMax``
+     - 9
+   * - ``GAL_ENC_LOG_N_MAX``
+     - ``EncLogNMax``
+     - 10
+   * - ``GAL_NODE_MAX``
+     - ``NodeMax``
+     - 32
+   * - ``GAL_FG_WIDTH``
+     - ``FgWidth``
+     - 64
+
+The layout builds keep ``FgWidth`` at most half of the decoder's N and
+``NodeMax`` at most ``FgWidth``, as the full build does, and no other shape
+has been tested. ``DecLogNMax`` must not exceed ``EncLogNMax``, because
+gal_cons ranks the decoder's positions from the encoder's reliability table.
+A build clamps the code length to its own N, so it is not a product
+configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Defines
+     - Units
+   * - ``list2``
+     - ``GAL_LIST_MAX=2``
+     - gal_crc
+   * - ``list2-n128``
+     - ``GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
+     - gal_tree, gal_node
+   * - ``n256``
+     - ``GAL_DEC_LOG_N_MAX=8``
+     - gal_rrec
+   * - ``enc-n256``
+     - ``GAL_ENC_LOG_N_MAX=8 GAL_DEC_LOG_N_MAX=8``
+     - gal_cons, gal_enc
+
+The cells at each build were estimated by scaling the full-size figures of
+``make synth SYNTH_TOP=<module>`` by the parts that depend on the lowered
+sizes, and measured by ``make synth SYNTH_TOP=<module>
+LAYOUT_BUILD=<build>`` where the table says so. The measured figure is the
+cell count of the synthesis report (``synth_stat.txt``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells at full size
+     - Cells at the build
+     - Source
+   * - gal_rrec
+     - ``n256``
+     - 67,947
+     - about 35,000, estimated
+     - estimate, the run was stopped before its report
+   * - gal_cons
+     - ``enc-n256``
+     - 65,090
+     - about 43,000, estimated
+     - estimate
+   * - gal_tree
+     - ``list2-n128``
+     - 758,091
+     - 38,028
+     - ``make synth SYNTH_TOP=gal_tree LAYOUT_BUILD=list2-n128``
+   * - gal_node
+     - ``list2-n128``
+     - 575,969
+     - about 35,000, estimated
+     - estimate
+   * - gal_crc
+     - ``list2``
+     - 97,190
+     - 58,008
+     - ``make synth SYNTH_TOP=gal_crc LAYOUT_BUILD=list2``
+   * - gal_enc
+     - ``enc-n256``
+     - 95,830
+     - about 41,000, estimated
+     - estimate
+
+The gal_tree and gal_crc runs were stopped after synthesis, before their
+timing step, so they give no slack. gal_crc stays past 40,000 cells at every
+list size, because its CRC column tables (18,833 cells at ``list2``), its
+output stage (10,837) and its abandonment rule (4,794) take nothing from a
+base size. gal_cons keeps its input interleaver table (26,775 cells at full
+size) for K up to 164 at every build, so it stays near 40,000 cells.
 
 Runs
 ----

@@ -34,6 +34,57 @@ run that ends without one fails. Tests that fail and stay in the suite are
 named in ``dv/known_failures.txt`` and reported without failing ``make
 test``. A listed test that did not run fails it.
 
+Layout builds
+-------------
+
+The units laid out at a smaller build of the package are tested at that
+build by ``make test-builds``, which is not part of ``make test`` or CI. It
+runs each unit's own test at the unit's layout build, each build in its own
+folder ``build/builds/<build>`` (the builds are listed in the Layout
+chapter, section Layout builds). gal_tree and gal_node are tested through
+the list engine testbench. Any unit test runs at any build with
+``LAYOUT_BUILD=<build>``, or with the defines given whole in
+``BUILD_DEFINES``. ``make lint`` lints every layout build with Verilator
+``-Wall`` and slang.
+
+A case that the build cannot hold, a code above its N or a decode above its
+list size, is left out by the test and counted in the test's output. A test
+whose every case is left out, or whose subject needs a larger build, prints
+``TEST <name> SKIP`` with its reason instead of a pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Test
+     - Left out
+   * - ``list2``
+     - ``test-crc``
+     - decodes above L = 2, dropped by the case generator and counted in the
+       first line of the case file. lineage and accsat hold only L = 8
+       decodes and print SKIP
+   * - ``list2-n128``
+     - ``test-engine``
+     - decodes above N = 128 or L = 2. bench and noise print SKIP, as their
+       codes are N = 512 at L = 8, and roots prints SKIP, as its root nodes
+       are of size 32. The C model is compiled with ``GAL_NODE_MAX`` = 16,
+       so that its schedules stop at nodes of 16
+   * - ``n256``
+     - ``test-rrec``
+     - nothing, as the test draws every code length up to the build's N
+   * - ``enc-n256``
+     - ``test-cons``, ``test-enc``
+     - encoder cases above N = 256, and code requests and builds above
+       N = 256. enc_two_seg and enc_evt_full print SKIP, as two segments take
+       N = 512 at least
+
+The gal_crc test at ``list2`` passed clean, flips, crcpos, rnti, abort,
+reset, abandon and abandon_random on both seeds in its first run, with
+lineage and accsat printing SKIP. dense and close failed there on a flags
+line read with eight masks, which the testbench now reads with one mask per
+path. The run after that change was stopped part-way, after clean, flips,
+dense and crcpos had passed. The other builds' tests have not completed a run.
+
 Coverage
 --------
 

@@ -95,7 +95,7 @@ stages still run.
 
 | target | what it runs |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on `gal_top` |
+| `lint` | Verilator `-Wall` and slang on `gal_top`, at full size and at every layout build |
 | `test` | every unit testbench, the model self-test and the top-level tests, on fixed seeds from random initial state with assertions on; a test listed in `dv/known_failures.txt` is reported but does not fail the run, and a listed one that did not run fails it |
 | `coverage` | line and branch figures per unit of `rtl/` and the top-level cover points, from the data that `test` left; fails under 90% or on a cover point never hit |
 | `elab` | Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net |
@@ -104,7 +104,8 @@ stages still run.
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold |
 | `test-top-noise [NOISE_FRAMES=<n>]` | the top-level noise-time test with 200 noise frames per level unless given |
-| `synth [SYNTH_TOP=<module>]` | synthesis and pre-placement timing at the slow corner of the whole design or of one unit, with slack, cells and area per unit and the list-step loop stage by stage |
+| `synth [SYNTH_TOP=<module>] [LAYOUT_BUILD=<build>]` | synthesis and pre-placement timing at the slow corner of the whole design or of one unit, at full size or at a layout build, with slack, cells and area per unit and the list-step loop stage by stage |
+| `test-builds` | the unit tests of the layout units at their layout builds, not part of `test` or CI |
 | `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, detailed routing onward from a kept global route, and the table row of a finished run |
 | `gate-reset UNIT=<module>` | a unit's synthesized or routed netlist in Icarus from X through reset, failing on any control output that is not 0 or 1 |
 
@@ -233,12 +234,24 @@ a unit's row from the run's reports and exits non-zero on a missing report,
 an unparsed line, a DRC violation, an unrouted net or a negative slack.
 `doc/layout.rst` has the runs in detail.
 
-Units past 40,000 cells at full size (gal_tree, gal_crc, gal_enc and gal_rrec)
-are laid out at a reduced build. `syn/config.mk` defines `GAL_PNR_REDUCED` for
-them in layout runs only, which lowers `DecLogNMax` in `rtl/gal_pkg.sv` from
-9 to 8 (N up to 256) and keeps `ListMax` = 8, `NodeMax` = 32 and
-`FgWidth` = 64. gal_sort is placed at 50% utilization so that its cells fill
-the core.
+Units past 40,000 cells at full size are laid out at a layout build of
+`rtl/gal_pkg.sv`, a named set of defines in `syn/builds.mk` that lowers the
+package's base sizes (list size, N, f/g width, node size, encoder N). Every
+width and table that depends on a base size is derived from it. gal_sort is
+placed at 50% utilization so that its cells fill the core.
+
+| unit | cells at full size | layout build | cells at the layout build | make target |
+|---|---|---|---|---|
+| gal_rrec | 67,947 | `n256` (N up to 256) | about 35,000, estimated | not synthesized |
+| gal_cons | 65,090 | `enc-n256` (encoder and decoder N up to 256) | about 43,000, estimated | not synthesized |
+| gal_tree | 758,091 | `list2-n128` (L up to 2, N up to 128, f/g width 16, node size 16) | 38,028 | `synth SYNTH_TOP=gal_tree LAYOUT_BUILD=list2-n128` |
+| gal_node | 575,969 | `list2-n128` | about 35,000, estimated | not synthesized |
+| gal_crc | 97,190 | `list2` (L up to 2) | 58,008 | `synth SYNTH_TOP=gal_crc LAYOUT_BUILD=list2` |
+| gal_enc | 95,830 | `enc-n256` | about 41,000, estimated | not synthesized |
+
+The measured figures are the cell counts of the synthesis reports, and the
+estimates scale the full-size figures by the parts that depend on the
+lowered sizes. The Layout chapter gives the builds and the reasons.
 
 | unit | stage reached | setup slack WC / BC | hold slack WC / BC | DRC | unrouted nets | cells | core | utilization | make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -315,16 +328,12 @@ and `dv/formal/known_failures.txt`.
   cell area, because stage 1 compares all 32 metrics pairwise straight from
   the ports, so each of the 384 metric bits drives 31 comparators, and at
   30% utilization its cells filled only 60% of the core. The core is now set
-  to 50% utilization and has not been run. The reduced build shrinks only
-  gal_tree and gal_rrec. `FgWidth` cannot be reduced, because `FgLogWidth`,
-  `FgChunkW`, `LlrRows`, `LlrRowW` and `RootRowW` are fixed in the package
-  and gal_tree_fg maps rows for a width of 64. N = 128 leaves
-  gal_tree_psum's chunk select with no bits. gal_crc and gal_enc do not
-  depend on `DecLogNMax`, and lowering `EncLogNMax` breaks port widths in
-  gal_enc_asm and gal_cons_rank, so they have no layout config under 40,000
-  cells, nor has gal_cons (65,090 cells). At the reduced build Verilator
-  `-Wall` warns on gal_tree_exec's `cur_base`, and gal_rrec's unit test has
-  a directed N = 512 fill that fails.
+  to 50% utilization and has not been run. No unit has been laid out at
+  its layout build. gal_crc has no build under 40,000 cells (58,008 at
+  L = 2), because its CRC column tables, output stage and abandonment rule
+  (34,464 cells) take nothing from a base size. gal_cons and gal_enc are
+  estimated at about 43,000 and 41,000 cells at their builds, and gal_rrec,
+  gal_cons, gal_node and gal_enc have not been synthesized at their builds.
 - Proofs: the gal_sort slot and selection checks (`formal_sort_slots`,
   `formal_sort_selection`) are not decided in their 120 s bounds. Helper
   lemmas, abc pdr and a 16-candidate copy with 4-bit metrics did not decide
