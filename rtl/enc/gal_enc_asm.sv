@@ -307,7 +307,7 @@ module gal_enc_asm
       end
       if (mask_issue) begin
         mask_valid_q <= 1'b1;
-        pc_live_q <= (mask_index_q < EncChunkW'(PcChunks));
+        pc_live_q <= ((EncChunkW + 1)'(mask_index_q) < (EncChunkW + 1)'(PcChunks));
       end else if (mask_take) begin
         mask_valid_q <= 1'b0;
       end
