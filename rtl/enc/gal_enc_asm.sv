@@ -221,8 +221,8 @@ module gal_enc_asm
             seg_q <= start_seg;
             buffer_q <= start_buffer;
             crc_long_q <= start_crc_long;
-            beats_left_q <= (start_n_log2 > LogNW'(6)) ?
-                EncChunkW'((1 << (start_n_log2 - LogNW'(6))) - 1) : '0;
+            beats_left_q <= (start_n_log2 > LogNW'(LaneW)) ?
+                EncChunkW'((1 << (start_n_log2 - LogNW'(LaneW))) - 1) : '0;
           end
         end
         ASM_FILL: state_q <= ASM_SKIP;
@@ -307,7 +307,7 @@ module gal_enc_asm
       end
       if (mask_issue) begin
         mask_valid_q <= 1'b1;
-        pc_live_q <= (mask_index_q < EncChunkW'(PcChunks));
+        pc_live_q <= ((EncChunkW + 1)'(mask_index_q) < (EncChunkW + 1)'(PcChunks));
       end else if (mask_take) begin
         mask_valid_q <= 1'b0;
       end
