@@ -51,6 +51,7 @@ module gal_srch_chk
     input logic              tree_srch_start_ready,
     input gal_engine_start_t srch_tree_start,
     input logic              srch_eng_abort,
+    input logic              tree_srch_end_valid,
     input logic              crc_srch_verdict_valid,
     input logic              srch_crc_verdict_ready,
     input gal_verdict_t      crc_srch_verdict,
@@ -72,6 +73,8 @@ module gal_srch_chk
   logic              [  SrchPairs-1:0] engine_hold_q;
   logic                                engine_running_q;
   gal_engine_start_t                   engine_start_q;
+  gal_engine_start_t                   verdict_due_q    [ SrchPairs];
+  int unsigned                         verdict_count_q;
   logic              [  SrchPairs-1:0] fill_out_q;
   logic              [  SrchPairs-1:0] build_out_q;
   logic              [    HypTagW-1:0] fill_tag_q       [ SrchPairs];
@@ -110,6 +113,7 @@ module gal_srch_chk
       engine_hold_q    <= '0;
       engine_running_q <= 1'b0;
       engine_start_q   <= '0;
+      verdict_count_q  <= 0;
       fill_out_q       <= '0;
       build_out_q      <= '0;
       order_count_q    <= 0;
@@ -121,10 +125,21 @@ module gal_srch_chk
         engine_running_q <= 1'b1;
         engine_start_q <= srch_tree_start;
       end
-      if (verdict_take) begin
-        engine_hold_q[crc_srch_verdict.buffer] <= 1'b0;
+      if (tree_srch_end_valid) begin
         engine_running_q <= 1'b0;
       end
+      if (verdict_take) begin
+        engine_hold_q[crc_srch_verdict.buffer] <= 1'b0;
+      end
+
+      // verdicts due, oldest first
+      if (verdict_take) begin
+        verdict_due_q[0] <= verdict_due_q[1];
+      end
+      if (start_take) begin
+        verdict_due_q[verdict_count_q-(verdict_take?1 : 0)] <= srch_tree_start;
+      end
+      verdict_count_q <= verdict_count_q + (start_take ? 1 : 0) - (verdict_take ? 1 : 0);
 
       if (srch_rrec_fill_valid && rrec_srch_fill_ready) begin
         fill_out_q[srch_rrec_fill.buffer] <= 1'b1;
@@ -305,7 +320,7 @@ module gal_srch_chk
   pairs_free_between_jobs :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (job_valid == '0) |-> (pair_busy == '0) && !code_full && !ready_full &&
-                   !engine_running_q)
+                   !engine_running_q && (verdict_count_q == 0))
   else $error("%m: a buffer pair or hypothesis is held with no job");
 
   fill_not_engine_pair :
@@ -342,12 +357,40 @@ module gal_srch_chk
   assert property (@(posedge clk) disable iff (!rst_n) start_take |-> !engine_running_q)
   else $error("%m: engine started while a decode runs");
 
+  end_while_running :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_srch_end_valid |-> engine_running_q)
+  else $error("%m: engine end with no decode running");
+
+  // gal_crc may still hold the other pair for the previous verdict, never the started one
+  start_beside_one_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start_take |-> (verdict_count_q - (verdict_take ? 1 : 0) <= 1) &&
+                   (!engine_hold_q[srch_tree_start.buffer] ||
+                    (verdict_take && (crc_srch_verdict.buffer == srch_tree_start.buffer))))
+  else $error("%m: engine start on a pair that gal_crc still holds, or two verdicts due");
+
   verdict_matches_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   verdict_take |-> engine_running_q &&
-                   (crc_srch_verdict.buffer == engine_start_q.buffer) &&
-                   (crc_srch_verdict.tag == engine_start_q.tag))
+                   verdict_take |-> (verdict_count_q > 0) &&
+                   (crc_srch_verdict.buffer == verdict_due_q[0].buffer) &&
+                   (crc_srch_verdict.tag == verdict_due_q[0].tag))
   else $error("%m: verdict taken with no matching engine start");
+
+  verdict_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   crc_srch_verdict_valid |-> !(engine_running_q && (verdict_count_q == 1)))
+  else $error("%m: verdict of a decode before its engine end");
+
+  // a pair is free only when neither the engine nor gal_crc holds it, and each verdict
+  // releases a busy pair, so no pair is released twice
+  pair_free_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (pair_busy & engine_hold_q) == engine_hold_q)
+  else $error("%m: buffer pair released while the engine or gal_crc holds it");
+
+  verdict_releases_busy_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   verdict_take |-> pair_busy[crc_srch_verdict.buffer])
+  else $error("%m: verdict for a pair that is already released");
 
   engine_abort_while_running :
   assert property (@(posedge clk) disable iff (!rst_n) srch_eng_abort |-> engine_running_q)

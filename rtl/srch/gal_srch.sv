@@ -60,6 +60,7 @@ module gal_srch
     input  logic              tree_srch_start_ready,
     output gal_engine_start_t srch_tree_start,
     output logic              srch_eng_abort,
+    input  logic              tree_srch_end_valid,
     input  logic              crc_srch_verdict_valid,
     output logic              srch_crc_verdict_ready,
     input  gal_verdict_t      crc_srch_verdict
@@ -115,6 +116,10 @@ module gal_srch
   gal_srch_hyp_t                                     front_hit_pair_hyp       [   SrchPairs];
   logic                                              hit_front_verdict_take;
   logic                                              hit_front_verdict_buffer;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the search testbenches
+  logic            [ CycleCountW-1:0]                front_sched_wait_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   // descriptor unpack
   // the host has checked every field, so only the ones this unit uses are kept
@@ -319,7 +324,9 @@ module gal_srch
       .srch_tree_start_valid    (srch_tree_start_valid),
       .tree_srch_start_ready    (tree_srch_start_ready),
       .srch_tree_start          (srch_tree_start),
-      .srch_eng_abort           (srch_eng_abort)
+      .srch_eng_abort           (srch_eng_abort),
+      .tree_srch_end_valid      (tree_srch_end_valid),
+      .front_sched_wait_count   (front_sched_wait_count)
   );
 
   gal_srch_hit u_hit (

@@ -57,10 +57,15 @@ module gal_srch_front
     input  logic            dma_srch_gather_req_ready,
     output gal_gather_req_t srch_dma_gather_req,
 
-    output logic              srch_tree_start_valid,
-    input  logic              tree_srch_start_ready,
-    output gal_engine_start_t srch_tree_start,
-    output logic              srch_eng_abort
+    output logic                                srch_tree_start_valid,
+    input  logic                                tree_srch_start_ready,
+    output gal_engine_start_t                   srch_tree_start,
+    output logic                                srch_eng_abort,
+    input  logic                                tree_srch_end_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // read by the search testbenches
+    output logic              [CycleCountW-1:0] front_sched_wait_count
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam logic [DciKW-1:0] CrcLen = DciKW'(DciCrcW);
@@ -134,6 +139,7 @@ module gal_srch_front
   logic                             run_ptr_q;
   logic                             engine_busy_q;
   logic                             engine_started_q;
+  logic                             engine_end;
   logic                             start_ready;
   logic                             start_discard;
   logic                             start_issue;
@@ -383,6 +389,7 @@ module gal_srch_front
   assign filled_take = rrec_srch_filled_valid && srch_rrec_filled_ready;
   assign built_take = cons_srch_built_valid && srch_cons_built_ready;
   assign start_take = srch_tree_start_valid && tree_srch_start_ready;
+  assign engine_end = tree_srch_end_valid && engine_started_q;
 
   assign front_top_bus_err_valid = filled_take && rrec_srch_filled.err;
   assign front_top_bus_err_job = pair_hyp_q[rrec_srch_filled.buffer].job;
@@ -391,7 +398,8 @@ module gal_srch_front
   assign start_ready = pair_busy_q[start_ptr_q] && pair_filled_q[start_ptr_q] &&
       pair_built_q[start_ptr_q] && !pair_running_q[start_ptr_q];
   assign start_discard = start_ready && job_stop[pair_hyp_q[start_ptr_q].job];
-  assign start_issue = start_ready && !start_discard && !engine_busy_q;
+  // the next start is offered in the cycle that the engine's end event arrives
+  assign start_issue = start_ready && !start_discard && (!engine_busy_q || engine_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,6 +441,14 @@ module gal_srch_front
         pair_built_q[cons_srch_built.buffer] <= 1'b1;
       end
 
+      // the engine takes the next start once its end event is out, while gal_crc still holds
+      // the pair for the verdict. the pair is released by the verdict, which gal_crc sends only
+      // after that end event
+      if (engine_end) begin
+        engine_busy_q    <= 1'b0;
+        engine_started_q <= 1'b0;
+      end
+
       if (start_discard) begin
         pair_busy_q[start_ptr_q] <= 1'b0;
         start_ptr_q              <= !start_ptr_q;
@@ -455,13 +471,22 @@ module gal_srch_front
       if (hit_front_verdict_take) begin
         pair_busy_q[hit_front_verdict_buffer]    <= 1'b0;
         pair_running_q[hit_front_verdict_buffer] <= 1'b0;
-        engine_busy_q                            <= 1'b0;
-        engine_started_q                         <= 1'b0;
       end
 
-      // the engine stops on this level and still returns one verdict
-      srch_eng_abort <= (engine_started_q || start_take) && !hit_front_verdict_take &&
+      // the engine stops on this level and still sends its end event
+      srch_eng_abort <= (engine_started_q || start_take) && !engine_end &&
           job_stop[pair_hyp_q[run_ptr_q].job];
+    end
+  end
+
+  // cycles in which a loaded pair waits for its schedule with the engine free
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_sched_wait_count <= '0;
+    end else if (pair_busy_q[start_ptr_q] && pair_filled_q[start_ptr_q] &&
+                 !pair_built_q[start_ptr_q] && !engine_busy_q &&
+                 (front_sched_wait_count != '1)) begin
+      front_sched_wait_count <= front_sched_wait_count + CycleCountW'(1);
     end
   end
 

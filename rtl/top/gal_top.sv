@@ -191,6 +191,7 @@ module gal_top
   logic tree_crc_start_valid;
   gal_engine_start_t tree_crc_start;
   logic tree_crc_end_valid;
+  logic tree_srch_end_valid;
   logic tree_crc_end_aborted;
   logic crc_tree_room;
   logic crc_tree_stop;
@@ -414,6 +415,7 @@ module gal_top
       .tree_srch_start_ready    (tree_srch_start_ready),
       .srch_tree_start          (srch_tree_start),
       .srch_eng_abort           (srch_eng_abort),
+      .tree_srch_end_valid      (tree_srch_end_valid),
       .crc_srch_verdict_valid   (crc_srch_verdict_valid),
       .srch_crc_verdict_ready   (srch_crc_verdict_ready),
       .crc_srch_verdict         (crc_srch_verdict)
@@ -492,6 +494,7 @@ module gal_top
       .tree_crc_start          (tree_crc_start),
       .tree_crc_end_valid      (tree_crc_end_valid),
       .tree_crc_end_aborted    (tree_crc_end_aborted),
+      .tree_srch_end_valid     (tree_srch_end_valid),
       .crc_tree_room           (crc_tree_room),
       .crc_tree_stop           (crc_tree_stop),
       .tree_node_start         (tree_node_start),

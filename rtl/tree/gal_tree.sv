@@ -29,6 +29,7 @@ module gal_tree
     output gal_engine_start_t                                         tree_crc_start,
     output logic                                                      tree_crc_end_valid,
     output logic                                                      tree_crc_end_aborted,
+    output logic                                                      tree_srch_end_valid,
     output logic                                                      tree_node_start,
     output gal_node_cmd_t                                             tree_node_cmd,
     output logic                                                      tree_node_go,
@@ -81,6 +82,8 @@ module gal_tree
       slot_valid_q <= sort_eng_surv.valid;
     end
   end
+
+  assign tree_srch_end_valid = tree_crc_end_valid;
 
   gal_tree_exec u_exec (
       .clk                      (clk),

@@ -29,6 +29,7 @@ module gal_srch_formal
     input gal_fill_done_t rrec_srch_filled,
 
     input logic         tree_srch_start_ready,
+    input logic         tree_srch_end_valid,
     input logic         crc_srch_verdict_valid,
     input gal_verdict_t crc_srch_verdict
 );
@@ -116,6 +117,9 @@ module gal_srch_formal
   logic [HypTagW-1:0] build_tag_q[SrchPairs];
   logic engine_running_q;
   gal_engine_start_t engine_start_q;
+  logic [SrchPairs-1:0] pair_hold_q;
+  gal_engine_start_t verdict_due_q[SrchPairs];
+  logic [1:0] verdict_count_q;
   logic [SrchJobIdxW-1:0] write_job_q;
   logic [SrchJobIdxW-1:0] retired_job_q;
 
@@ -130,6 +134,8 @@ module gal_srch_formal
       build_out_q      <= '0;
       engine_running_q <= 1'b0;
       engine_start_q   <= '0;
+      pair_hold_q      <= '0;
+      verdict_count_q  <= '0;
       write_job_q      <= '0;
       retired_job_q    <= '0;
     end else begin
@@ -152,9 +158,16 @@ module gal_srch_formal
       if (built_take) build_out_q[cons_srch_built.buffer] <= 1'b0;
       if (start_take) begin
         engine_running_q <= 1'b1;
-        engine_start_q   <= srch_tree_start;
+        engine_start_q <= srch_tree_start;
+        pair_hold_q[srch_tree_start.buffer] <= 1'b1;
       end
-      if (verdict_take) engine_running_q <= 1'b0;
+      if (tree_srch_end_valid) engine_running_q <= 1'b0;
+      if (verdict_take) begin
+        pair_hold_q[crc_srch_verdict.buffer] <= 1'b0;
+        verdict_due_q[0] <= verdict_due_q[1];
+      end
+      if (start_take) verdict_due_q[verdict_count_q-2'(verdict_take)] <= srch_tree_start;
+      verdict_count_q <= verdict_count_q + 2'(start_take) - 2'(verdict_take);
       if (wr_req_take) write_job_q <= u_dut.u_hit.job_q;
       if (u_dut.job_retire) retired_job_q <= u_dut.job_head_q;
     end
@@ -186,9 +199,11 @@ module gal_srch_formal
                                         fill_tag_q[rrec_srch_filled.buffer] == rrec_srch_filled.tag));
     assume (!cons_srch_built_valid || (build_out_q[cons_srch_built.buffer] &&
                                        build_tag_q[cons_srch_built.buffer] == cons_srch_built.tag));
-    assume (!crc_srch_verdict_valid || (engine_running_q &&
-                                        crc_srch_verdict.buffer == engine_start_q.buffer &&
-                                        crc_srch_verdict.tag == engine_start_q.tag));
+    assume (!tree_srch_end_valid || engine_running_q);
+    assume (!crc_srch_verdict_valid || (verdict_count_q != '0 &&
+                                        !(engine_running_q && verdict_count_q == 2'd1) &&
+                                        crc_srch_verdict.buffer == verdict_due_q[0].buffer &&
+                                        crc_srch_verdict.tag == verdict_due_q[0].tag));
   end
 
   // inputs held until taken
@@ -303,15 +318,20 @@ module gal_srch_formal
 `ifdef GAL_SRCH_BUFFERS
       if (u_dut.job_valid_q == '0) begin
         assert (u_dut.u_front.pair_busy_q == '0 && !u_dut.u_front.code_full_q &&
-                !u_dut.u_front.ready_full_q && !engine_running_q);
+                !u_dut.u_front.ready_full_q && !engine_running_q && verdict_count_q == '0);
       end
+      assert ((u_dut.u_front.pair_busy_q & pair_hold_q) == pair_hold_q);
       if (srch_rrec_fill_valid) begin
-        assert (!(engine_running_q && engine_start_q.buffer == srch_rrec_fill.buffer));
+        assert (!pair_hold_q[srch_rrec_fill.buffer]);
         assert (!fill_out_q[srch_rrec_fill.buffer]);
       end
       if (srch_cons_build_valid) begin
-        assert (!(engine_running_q && engine_start_q.buffer == srch_cons_build.buffer));
+        assert (!pair_hold_q[srch_cons_build.buffer]);
         assert (!build_out_q[srch_cons_build.buffer]);
+      end
+      if (start_take) begin
+        assert (!pair_hold_q[srch_tree_start.buffer] ||
+                (verdict_take && crc_srch_verdict.buffer == srch_tree_start.buffer));
       end
       if (srch_tree_start_valid) begin
         assert (!engine_running_q);

@@ -54,6 +54,7 @@ module gal_srch_tb;
   logic tree_srch_start_ready;
   gal_engine_start_t srch_tree_start;
   logic srch_eng_abort;
+  logic tree_srch_end_valid;
   logic crc_srch_verdict_valid;
   logic srch_crc_verdict_ready;
   gal_verdict_t crc_srch_verdict;
@@ -278,21 +279,34 @@ module gal_srch_tb;
     return {addr, llr_count, a};
   endfunction
 
+  // the engine sends its end event and takes the next start while the verdict of the decode it
+  // ended waits behind it, as gal_crc does
+  typedef struct {
+    gal_verdict_t verdict;
+    int unsigned  delay;
+  } verdict_wait_t;
+
   bit engine_busy;
   int unsigned engine_wait;
   bit engine_aborted;
   gal_engine_start_t engine_job;
   verdict_plan_t engine_plan;
+  verdict_wait_t verdict_queue[$];
+  longint unsigned end_cycles[$];
+  int unsigned verdict_lag_max = 12;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tree_srch_start_ready <= 1'b0;
+      tree_srch_end_valid <= 1'b0;
       crc_srch_verdict_valid <= 1'b0;
       crc_srch_verdict <= '0;
       engine_busy <= 1'b0;
       engine_aborted <= 1'b0;
+      verdict_queue.delete();
     end else begin
-      tree_srch_start_ready <= !engine_busy && chance(ready_percent);
+      tree_srch_start_ready <= !engine_busy && !tree_srch_end_valid && chance(ready_percent);
+      tree_srch_end_valid   <= 1'b0;
       if (srch_tree_start_valid && tree_srch_start_ready) begin
         logic [PlanKeyW-1:0] key;
         key = key_of_buffer(srch_tree_start.buffer, srch_tree_start.tag);
@@ -311,7 +325,7 @@ module gal_srch_tb;
           engine_plan <= '{0, 0, 0, '0, 10};
           engine_wait <= 10;
         end
-      end else if (engine_busy && !crc_srch_verdict_valid) begin
+      end else if (engine_busy) begin
         if (srch_eng_abort && !engine_aborted) begin
           engine_aborted   <= 1'b1;
           abort_seen_count <= abort_seen_count + 1;
@@ -321,20 +335,35 @@ module gal_srch_tb;
         end else if (engine_wait != 0) begin
           engine_wait <= engine_wait - 1;
         end else begin
-          crc_srch_verdict_valid <= 1'b1;
-          crc_srch_verdict.buffer <= engine_job.buffer;
-          crc_srch_verdict.tag <= engine_job.tag;
-          crc_srch_verdict.hit <= engine_plan.hit;
-          crc_srch_verdict.aborted <= engine_aborted;
-          crc_srch_verdict.rnti_index <= RntiIdxW'(engine_plan.rnti_index);
-          crc_srch_verdict.abs_metric <= AbsPmW'(engine_plan.abs_metric);
-          crc_srch_verdict.payload <= engine_plan.payload;
+          verdict_wait_t pending;
+          pending.verdict = '0;
+          pending.verdict.buffer = engine_job.buffer;
+          pending.verdict.tag = engine_job.tag;
+          pending.verdict.hit = engine_plan.hit;
+          pending.verdict.aborted = engine_aborted || srch_eng_abort;
+          pending.verdict.rnti_index = RntiIdxW'(engine_plan.rnti_index);
+          pending.verdict.abs_metric = AbsPmW'(engine_plan.abs_metric);
+          pending.verdict.payload = engine_plan.payload;
+          pending.delay = 1 + $urandom_range(verdict_lag_max);
+          verdict_queue.push_back(pending);
+          engine_busy <= 1'b0;
+          tree_srch_end_valid <= 1'b1;
+          tree_srch_start_ready <= 1'b0;
+          end_cycles.push_back(cycle);
         end
       end
+
       if (crc_srch_verdict_valid && srch_crc_verdict_ready) begin
         crc_srch_verdict_valid <= 1'b0;
-        engine_busy <= 1'b0;
         verdict_cycles.push_back(cycle);
+        void'(verdict_queue.pop_front());
+      end else if (!crc_srch_verdict_valid && verdict_queue.size() > 0) begin
+        if (verdict_queue[0].delay != 0) begin
+          verdict_queue[0].delay--;
+        end else begin
+          crc_srch_verdict_valid <= 1'b1;
+          crc_srch_verdict <= verdict_queue[0].verdict;
+        end
       end
     end
   end

@@ -290,6 +290,8 @@ task automatic test_decode_overlap();
   int unsigned gathers_first = gathers.size();
   int unsigned verdicts_first = verdict_cycles.size();
   int unsigned starts_first = start_cycles.size();
+  int unsigned ends_first = end_cycles.size();
+  int unsigned early_starts = 0;
   longint min_overlap = 1 << 30;
   longint max_gap = 0;
   gal_job_t job[$];
@@ -312,15 +314,16 @@ task automatic test_decode_overlap();
   for (int n = 1; n < int'(jobs); n++) begin
     longint overlap = longint'(verdict_cycles[verdicts_first+n-1]) -
           longint'(gathers[gathers_first+n].cycle);
-    longint gap = longint'(start_cycles[starts_first+n]) -
-          longint'(verdict_cycles[verdicts_first+n-1]);
+    longint gap = longint'(start_cycles[starts_first+n]) - longint'(end_cycles[ends_first+n-1]);
     if (overlap < min_overlap) min_overlap = overlap;
     if (gap > max_gap) max_gap = gap;
+    if (start_cycles[starts_first+n] < verdict_cycles[verdicts_first+n-1]) early_starts++;
   end
   $display(
-      "overlap: gather of job n+1 at least %0d cycles before the verdict of job n, engine idle %0d",
-      min_overlap, max_gap);
+      "overlap: gather of job n+1 at least %0d cycles before the verdict of job n, engine idle %0d after an end, %0d of %0d starts before the previous verdict",
+      min_overlap, max_gap, early_starts, jobs - 1);
   check(min_overlap > 0, "front end of the next job overlaps the decode");
+  check(early_starts > 0, "a start is taken while the previous verdict is still due");
   report("srch_decode_overlap", errors_before);
 endtask
 
@@ -868,6 +871,7 @@ task automatic test_reset();
   start_keys.delete();
   start_cycles.delete();
   verdict_cycles.delete();
+  end_cycles.delete();
   wait_cycles(3);
   src_a = take_addr(512);
   dst_a = take_addr(32);
