@@ -31,6 +31,7 @@ module gal_cons_chk
     input logic                          sched_wr_en,
     input logic           [SchedAddrW:0] sched_wr_addr,
     input logic                          build_active_q,
+    input logic                          build_reuse_q,
     input gal_build_req_t                build_job_q
 );
 
@@ -167,6 +168,11 @@ module gal_cons_chk
       build_active_q && sched_wr_addr[SchedAddrW] == build_job_q.buffer
       && SchedCountW'(sched_wr_addr[SchedAddrW-1:0]) < code_len)
   else $error("%m: schedule write outside the buffer being built");
+
+  // a build that takes the schedule its buffer holds writes none
+  reuse_writes_no_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_wr_en |-> !build_reuse_q)
+  else $error("%m: schedule write during a build that keeps the held schedule");
 
   // a built context holds until the next build request for its buffer
   for (genvar b = 0; b < 2; b++) begin : g_ctx

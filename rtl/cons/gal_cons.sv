@@ -51,7 +51,19 @@ module gal_cons
   logic enc_ready;
   gal_enc_cons_req_t enc_req;
 
+  // code of the schedule and interleaver table that each buffer holds
+  typedef struct packed {
+    logic [LogNW-1:0] n_log2;
+    gal_rm_mode_e mode;
+    logic [DciKW-1:0] k;
+    logic [EW-1:0] e;
+  } code_key_t;
+
   logic build_active_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
+  logic build_reuse_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic build_rank_wait_q;
   logic sched_done_q;
   logic built_valid_q;
@@ -61,7 +73,12 @@ module gal_cons
   logic build_passed_q;
 
   logic build_take;
+  logic build_reuse;
+  logic build_fresh;
   logic built_take;
+  code_key_t build_key;
+  code_key_t [1:0] held_key_q;
+  logic [1:0] held_valid_q;
   logic rank_idle;
   logic rank_start;
   logic rank_start_enc;
@@ -131,24 +148,42 @@ module gal_cons
 
   // build sequencing
   assign build_ready = !build_active_q;
-  assign build_take  = build_valid && build_ready;
-  assign built_take  = built_valid_q && srch_cons_built_ready;
+  assign build_take = build_valid && build_ready;
+  assign built_take = built_valid_q && srch_cons_built_ready;
+
+  // a build for the code that its buffer already holds keeps the schedule, the interleaver
+  // table and the node count, and writes only the rest of the context
+  assign build_key.n_log2 = build_req.ctx.n_log2;
+  assign build_key.mode = build_req.ctx.mode;
+  assign build_key.k = build_req.ctx.k;
+  assign build_key.e = build_req.ctx.e;
+  assign build_reuse = held_valid_q[build_req.buffer] && (held_key_q[build_req.buffer] == build_key);
+  assign build_fresh = build_take && !build_reuse;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       build_active_q <= 1'b0;
+      build_reuse_q <= 1'b0;
       build_rank_wait_q <= 1'b0;
       sched_done_q <= 1'b0;
       built_valid_q <= 1'b0;
       build_job_q <= '0;
       ctx_q <= '0;
+      held_key_q <= '0;
+      held_valid_q <= '0;
     end else begin
       if (build_take) begin
         build_active_q <= 1'b1;
-        build_rank_wait_q <= 1'b1;
+        build_reuse_q <= build_reuse;
+        build_rank_wait_q <= !build_reuse;
         build_job_q <= build_req;
         ctx_q[build_req.buffer] <= build_req.ctx;
-        ctx_q[build_req.buffer].node_count <= '0;
+        ctx_q[build_req.buffer].node_count <= build_reuse ? ctx_q[build_req.buffer].node_count : '0;
+        built_valid_q <= build_reuse;
+      end
+      if (build_fresh) begin
+        held_valid_q[build_req.buffer] <= 1'b0;
+        held_key_q[build_req.buffer]   <= build_key;
       end
       if (rank_start && !rank_start_enc) begin
         build_rank_wait_q <= 1'b0;
@@ -158,8 +193,9 @@ module gal_cons
         ctx_q[build_job_q.buffer].node_count <= sched_count;
       end
       if (sched_done_q && !pi_busy && !built_valid_q) begin
-        sched_done_q  <= 1'b0;
+        sched_done_q <= 1'b0;
         built_valid_q <= 1'b1;
+        held_valid_q[build_job_q.buffer] <= 1'b1;
       end
       if (built_take) begin
         built_valid_q  <= 1'b0;
@@ -245,7 +281,7 @@ module gal_cons
   gal_cons_pi u_pi (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start_valid (build_take),
+      .start_valid (build_fresh),
       .start_buffer(build_req.buffer),
       .start_k     (build_req.ctx.k),
       .busy        (pi_busy),
@@ -257,7 +293,7 @@ module gal_cons
   ) u_sched (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start_valid  (build_take),
+      .start_valid  (build_fresh),
       .start_buffer (build_req.buffer),
       .start_n_log2 (build_req.ctx.n_log2),
       .info_valid   (rank_beat_valid && !owner_enc_q),

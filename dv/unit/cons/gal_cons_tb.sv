@@ -7,6 +7,7 @@ module gal_cons_tb;
 
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned FrontEndCycles = 600;
+  localparam int unsigned ReuseCycles = 4;
   localparam int unsigned EncBeatsMax = EncNMax / EncMaskBeat;
   localparam int DirectedA[4] = '{40, 130, 135, 1};
   localparam int DirectedE[4] = '{432, 351, 321, 25};
@@ -493,6 +494,41 @@ module gal_cons_tb;
     if (e < k) e = k;
   endfunction
 
+  // hypotheses of a search on alternating buffers, where a buffer that holds the code
+  // already keeps its schedule and table; each build is checked in full against the model
+  task automatic test_search_builds(output int reused, output int reuse_cycles_max,
+                                    output int fresh);
+    int held_a[2] = '{-1, -1};
+    int held_e[2] = '{-1, -1};
+    // runs of six hypotheses of one code, as a search of one aggregation level gives
+    int codes_a[4] = '{40, 40, 40, 57};
+    int codes_e[4] = '{432, 864, 1728, 432};
+    int build_cycles;
+    reused = 0;
+    fresh = 0;
+    reuse_cycles_max = 0;
+    for (int i = 0; i < 24; i++) begin
+      int buffer = i % 2;
+      int a = codes_a[i/6];
+      int e = codes_e[i/6];
+      bit same = (held_a[buffer] == a) && (held_e[buffer] == e);
+      run_build(1'(buffer), a, e, build_cycles);
+      held_a[buffer] = a;
+      held_e[buffer] = e;
+      if (same) begin
+        reused++;
+        if (build_cycles > reuse_cycles_max) reuse_cycles_max = build_cycles;
+        checks++;
+        if (build_cycles > ReuseCycles) begin
+          fail($sformatf("A=%0d E=%0d: build of the held code took %0d cycles", a, e, build_cycles
+               ));
+        end
+      end else begin
+        fresh++;
+      end
+    end
+  endtask
+
   task automatic test_builds(input int count);
     int build_cycles;
     for (int i = 0; i < count; i++) begin
@@ -643,6 +679,19 @@ module gal_cons_tb;
                build_mode_seen[1], build_mode_seen[2], other_reads);
       $display("cons build cycles: benchmark N=512 K=64 E=432 %0d, A=130 E=351 %0d, worst %0d",
                bench_cycles, longest_cycles, build_cycles_max);
+      begin
+        int reused;
+        int reuse_cycles_max;
+        int fresh;
+        test_search_builds(reused, reuse_cycles_max, fresh);
+        checks++;
+        if (reused == 0) fail("no build kept the held schedule");
+        $display("cons build of a held code in a search: %0d kept, at most %0d cycles, %0d built",
+                 reused, reuse_cycles_max, fresh);
+        // after a reset no buffer holds a code
+        do_reset();
+        test_search_builds(reused, reuse_cycles_max, fresh);
+      end
       $display("TEST cons_build %s", (errors == errors_before) ? "PASS" : "FAIL");
     end
 
