@@ -19,26 +19,28 @@ module gal_crc_chk
     input gal_verdict_t                                 crc_srch_verdict,
 
     // internal
-    input logic                           event_push,
-    input logic                           event_push_ready,
-    input logic                           map_pending,
-    input logic            [AbandonW-1:0] path_threshold,
-    input logic                           path_stop,
-    input logic                           path_stopped,
-    input logic                           path_end_hit,
-    input logic            [   DciKW-1:0] decode_k,
-    input logic            [   DciKW-1:0] info_count,
-    input logic                           path_end,
-    input logic                           path_start,
-    input logic                           path_map,
-    input logic                           path_node_done,
-    input logic                           path_rel_pending,
-    input logic            [ ListMax-1:0] path_slot_valid,
-    input logic            [ ListMax-1:0] path_slot_fail,
-    input logic            [ ListMax-1:0] path_winner,
-    input logic                           out_push,
-    input gal_verdict_t                   out_verdict,
-    input gal_crc_winner_t                out_winner
+    input logic                             event_push,
+    input logic                             event_push_ready,
+    input logic                             map_pending,
+    input logic              [AbandonW-1:0] path_threshold,
+    input logic                             path_stop,
+    input logic                             path_stopped,
+    input logic                             path_end_hit,
+    input logic              [   DciKW-1:0] decode_k,
+    input logic              [   DciKW-1:0] info_count,
+    input logic                             path_end,
+    input logic                             path_start,
+    input logic                             path_map,
+    input logic                             path_node_done,
+    input logic                             path_rel_pending,
+    input logic              [ ListMax-1:0] path_slot_valid,
+    input logic              [ ListMax-1:0] path_slot_fail,
+    input logic              [ ListMax-1:0] path_winner,
+    input logic                             out_push,
+    input gal_verdict_t                     out_verdict,
+    input gal_crc_winner_t                  out_winner,
+    input logic                             seq_start,
+    input gal_engine_start_t                seq_start_event
 );
 
   // crc24c of 24 ones and the payload, computed bit-serially, with the rnti on the last 16 bits
@@ -229,6 +231,19 @@ module gal_crc_chk
       tree_crc_start_valid |-> (starts - verdicts < 2))
   else $error("gal_crc_chk: a decode started with two verdicts outstanding");
 
+  // the context and interleaver table that gal_crc reads belong to the decode it works on,
+  // also while the engine runs the next decode in the other buffer pair
+  start_reads_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_start |-> cons_eng_ctx[seq_start_event.buffer].tag == seq_start_event.tag)
+  else $error("%m: decode start reads the context of another hypothesis");
+
+  verdict_reads_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   crc_srch_verdict_valid |->
+                   cons_eng_ctx[crc_srch_verdict.buffer].tag == crc_srch_verdict.tag)
+  else $error("%m: verdict leaves after its buffer pair was given to another hypothesis");
+
 endmodule
 
 // attached to every gal_crc that is compiled with this file
@@ -266,5 +281,7 @@ bind gal_crc gal_crc_chk u_chk (
     .path_winner           (u_path.winner),
     .out_push              (u_out.verdict_push),
     .out_verdict           (u_out.verdict_q),
-    .out_winner            (u_out.winner_q)
+    .out_winner            (u_out.winner_q),
+    .seq_start             (seq_advance && (event_head.kind == CRC_OP_START)),
+    .seq_start_event       (head_start)
 );
