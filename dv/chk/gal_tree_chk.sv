@@ -21,7 +21,9 @@ module gal_tree_chk
     input logic                         stop_seen,
     input logic                         tree_node_flush,
     input logic           [ListMax-1:0] slot_valid_q,
-    input logic           [        3:0] fg_stage_valid
+    input logic           [        3:0] fg_stage_valid,
+    input gal_engine_start_t            srch_tree_start,
+    input gal_hyp_ctx_t      [     1:0] cons_eng_ctx
 );
 
   // cycles from a stop to the decode's end, as given in the decoder chapter
@@ -76,8 +78,10 @@ module gal_tree_chk
   assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !sort_eng_surv_valid);
   a_no_root_read_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !tree_rrec_root_rd_en);
+  // the first schedule record is read in the cycle of the start event
   a_no_sched_read_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !tree_cons_sched_rd_en);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !open_q && !tree_crc_start_valid |-> !tree_cons_sched_rd_en);
 
   // a normal end comes after the final node, an early one after a stop
   a_end_reason :
@@ -125,7 +129,7 @@ module gal_tree_chk
 
   a_drain_fg_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tree_crc_end_valid |-> (fg_idle_history_q == 2'b11))
+      tree_crc_end_valid |-> fg_idle_history_q[0] && (fg_stage_valid == '0))
   else $error("gal_tree_chk: decode ended with an f/g operation in flight");
 
   // survivors come from live slots and fill the lowest slots
@@ -146,6 +150,12 @@ module gal_tree_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sort_eng_surv_valid |-> (sort_eng_surv.valid != '0
       && ((sort_eng_surv.valid & (sort_eng_surv.valid + ListMax'(1))) == '0)));
+
+  start_reads_own_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   srch_tree_start_valid && tree_srch_start_ready |->
+                   cons_eng_ctx[srch_tree_start.buffer].tag == srch_tree_start.tag)
+  else $error("%m: start accepted on a buffer pair that holds another hypothesis");
 
 endmodule
 
@@ -173,5 +183,7 @@ bind gal_tree gal_tree_chk u_tree_chk (
     .slot_valid_q             (slot_valid_q),
     .fg_stage_valid           ({
       u_exec.op_issue_valid_q, u_exec.exec_fg_op_valid, u_fg.s1_valid_q, u_fg.s2_valid_q
-    })
+    }),
+    .srch_tree_start          (srch_tree_start),
+    .cons_eng_ctx             (cons_eng_ctx)
 );

@@ -52,8 +52,7 @@ module gal_tree_exec
     EXEC_DESCEND,
     EXEC_EVAL,
     EXEC_LAST,
-    EXEC_DRAIN,
-    EXEC_END
+    EXEC_DRAIN
   } exec_state_e;
 
   exec_state_e state_q;
@@ -75,11 +74,15 @@ module gal_tree_exec
   // verilator lint_on UNUSEDSIGNAL
   logic [SchedCountW-1:0] cur_index_q;
   logic rd_issue;
+  logic start_take;
   logic advance;
 
-  assign rd_issue = (state_q != EXEC_IDLE) && (state_q != EXEC_DRAIN) && (state_q != EXEC_END)
-      && !next_valid_q && !rd_pending_q && !tree_cons_sched_rd_en && (rd_index_q < node_count_q);
+  assign rd_issue = (state_q != EXEC_IDLE) && (state_q != EXEC_DRAIN) && !next_valid_q
+      && !rd_pending_q && !tree_cons_sched_rd_en && (rd_index_q < node_count_q);
 
+  assign start_take = (state_q == EXEC_IDLE) && srch_tree_start_valid && tree_srch_start_ready;
+
+  // the first record is read with the start, so the fetch does not wait a cycle for it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tree_cons_sched_rd_en <= 1'b0;
@@ -90,9 +93,12 @@ module gal_tree_exec
       next_valid_q <= 1'b0;
       next_rec_q <= '0;
     end else begin
-      tree_cons_sched_rd_en <= rd_issue;
+      tree_cons_sched_rd_en <= rd_issue || start_take;
       rd_pending_q <= tree_cons_sched_rd_en;
-      if (rd_issue) begin
+      if (start_take) begin
+        tree_cons_sched_rd_buffer <= srch_tree_start.buffer;
+        tree_cons_sched_rd_addr   <= '0;
+      end else if (rd_issue) begin
         tree_cons_sched_rd_buffer <= start_buffer_q;
         tree_cons_sched_rd_addr <= SchedAddrW'(rd_index_q);
         rd_index_q <= rd_index_q + SchedCountW'(1);
@@ -104,7 +110,7 @@ module gal_tree_exec
         next_valid_q <= 1'b0;
       end
       if (state_q == EXEC_IDLE) begin
-        rd_index_q   <= '0;
+        rd_index_q   <= start_take ? SchedCountW'(1) : '0;
         next_valid_q <= 1'b0;
       end
     end
@@ -204,8 +210,7 @@ module gal_tree_exec
 
   logic abort_now;
 
-  assign abort_now = srch_eng_abort && (state_q != EXEC_IDLE) && (state_q != EXEC_END)
-      && (state_q != EXEC_DRAIN);
+  assign abort_now = srch_eng_abort && (state_q != EXEC_IDLE) && (state_q != EXEC_DRAIN);
   logic cur_node_last;
   logic node_done_q;
   logic node_done;
@@ -324,7 +329,7 @@ module gal_tree_exec
       case (state_q)
         EXEC_IDLE: begin
           tree_srch_start_ready <= crc_tree_room;
-          if (srch_tree_start_valid && tree_srch_start_ready) begin
+          if (start_take) begin
             tree_srch_start_ready <= 1'b0;
             start_buffer_q <= srch_tree_start.buffer;
             start_list_log2_q <= srch_tree_start.list_log2;
@@ -424,16 +429,12 @@ module gal_tree_exec
         EXEC_DRAIN: begin
           tree_node_flush <= 1'b1;
           if (!fg_busy && !node_tree_busy && !exec_fg_op_valid && !op_issue_valid_q) begin
-            state_q <= EXEC_END;
+            tree_crc_end_valid <= 1'b1;
+            tree_crc_end_aborted <= aborted_q;
+            tree_node_flush <= 1'b0;
+            exec_decode_done <= 1'b1;
+            state_q <= EXEC_IDLE;
           end
-        end
-
-        EXEC_END: begin
-          tree_crc_end_valid <= 1'b1;
-          tree_crc_end_aborted <= aborted_q;
-          tree_node_flush <= 1'b0;
-          exec_decode_done <= 1'b1;
-          state_q <= EXEC_IDLE;
         end
 
         default: state_q <= EXEC_IDLE;

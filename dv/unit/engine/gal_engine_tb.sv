@@ -463,6 +463,12 @@ module gal_engine_tb
   bit stop_open = 0;
   bit stop_verdict_open = 0;
   int fg_abort_hits = 0;
+  bit stop_start_measure = 0;
+  bit stop_start_open = 0;
+  longint stop_start_sum = 0;
+  int stop_start_count = 0;
+  int stop_start_max = 0;
+  int stop_start_min = 1 << 30;
 
   always @(posedge clk) begin
     if (rst_n && int'(u_crc.event_count) > queue_peak) queue_peak = int'(u_crc.event_count);
@@ -480,6 +486,16 @@ module gal_engine_tb
         stop_open = 0;
         if (int'(cycle - stop_cycle) > stop_end_max) stop_end_max = int'(cycle - stop_cycle);
       end
+      if (srch_tree_start_valid && tree_srch_start_ready && stop_start_open) begin
+        stop_start_open = 0;
+        if (stop_start_measure) begin
+          stop_start_sum += cycle - stop_cycle;
+          stop_start_count++;
+          if (int'(cycle - stop_cycle) > stop_start_max) stop_start_max = int'(cycle - stop_cycle);
+          if (int'(cycle - stop_cycle) < stop_start_min) stop_start_min = int'(cycle - stop_cycle);
+        end
+      end
+      if (crc_tree_stop) stop_start_open = 1;
       if (crc_srch_verdict_valid && stop_verdict_open) begin
         stop_verdict_open = 0;
         if (int'(cycle - stop_cycle) > stop_verdict_max) stop_verdict_max = int'(cycle - stop_cycle);
@@ -674,6 +690,8 @@ module gal_engine_tb
   bit [1:0] buffer_busy = '0;
   int last_cycles;
   int last_steps;
+  longint start_log[$];
+  longint last_verdict_cycle;
 
   function automatic int subblock_index(input int m, input int n);
     return SubblockPattern[(32*m)/n] * (n / 32) + (m % (n / 32));
@@ -726,7 +744,7 @@ module gal_engine_tb
     end
 
     ctx = '0;
-    ctx.tag = HypTagW'(cases_run);
+    ctx.tag = HypTagW'(cases_run - 1);
     ctx.n_log2 = LogNW'(n_log2);
     ctx.mode = gal_rm_mode_e'(mode);
     ctx.k = DciKW'(k);
@@ -799,6 +817,7 @@ module gal_engine_tb
     check_q.push_back(job.abort_delay < 0);
     early_q.push_back(want.early);
     want.start_cycle = cycle;
+    start_log.push_back(cycle);
     result_q.push_back(want);
     srch_tree_start_valid <= 1'b0;
 
@@ -842,6 +861,7 @@ module gal_engine_tb
     end_cycle = (end_cycle_q.size() != 0) ? end_cycle_q.pop_front() : 0;
     buffer_busy[want.buffer] = 1'b0;
     last_cycles = int'(first_valid_cycle - want.start_cycle);
+    last_verdict_cycle = first_valid_cycle;
     last_steps = steps;
     if (verdict.buffer != want.buffer[0] || verdict.tag != HypTagW'(want.tag)) begin
       fail("verdict buffer or tag differs from the start");
@@ -1213,12 +1233,14 @@ module gal_engine_tb
         end
       end
       "noise": begin
-        // engine start to verdict of noise-only decodes at the default threshold, against a full
-        // decode of the same code
+        // noise-only decodes at the default threshold against a full decode of the same code,
+        // start to verdict one at a time, and as the engine period of a search: start to the
+        // next start with the starts back to back, the last one to its verdict
         int e_list[3] = '{432, 864, 1728};
         ready_percent = 100;
         foreach (e_list[k]) begin
           real noise_sum;
+          real period_sum;
           int full_cycles;
           noise_sum = 0.0;
           start_job(make_job(40, e_list[k], 8, LLR_CLEAN));
@@ -1233,6 +1255,19 @@ module gal_engine_tb
           end
           $display("ENGINE noise N=512 K=64 E=%0d L=8: %0.1f%% of a full decode (%0.1f / %0d cycles, start to verdict, 40 frames)",
                    e_list[k], 100.0 * noise_sum / 40.0 / real'(full_cycles), noise_sum / 40.0,
+                   full_cycles);
+          start_log.delete();
+          stop_start_measure = 1;
+          for (int c = 0; c < 40; c++) begin
+            job = make_job(40, e_list[k], 8, LLR_NOISE);
+            job.threshold = AbandonDefault;
+            start_job(job);
+          end
+          drain();
+          stop_start_measure = 0;
+          period_sum = real'(last_verdict_cycle - start_log[0]);
+          $display("ENGINE noise period N=512 K=64 E=%0d L=8: %0.1f%% of a full decode (%0.1f / %0d cycles, start to next start, 40 frames back to back)",
+                   e_list[k], 100.0 * period_sum / 40.0 / real'(full_cycles), period_sum / 40.0,
                    full_cycles);
         end
       end
@@ -1261,6 +1296,11 @@ module gal_engine_tb
              loop_min, loop_max, queue_peak, u_crc.EventDepth);
     $display("ENGINE %s: %0d stops, end at most %0d and verdict at most %0d cycles after a stop, %0d list steps past a stop at most",
              test_name, stops, stop_end_max, stop_verdict_max, steps_past_stop_max);
+    if (stop_start_count != 0) begin
+      $display("ENGINE %s: stop pulse to the next start accepted %0d to %0d cycles, mean %0.1f over %0d back-to-back stops",
+               test_name, stop_start_min, stop_start_max,
+               real'(stop_start_sum) / real'(stop_start_count), stop_start_count);
+    end
     if (aborts_late != 0) $display("ENGINE %s: %0d aborts came after the decode's end", test_name,
                                    aborts_late);
     print_class_steps();
