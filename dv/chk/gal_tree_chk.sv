@@ -27,7 +27,7 @@ module gal_tree_chk
 );
 
   // cycles from a stop to the decode's end, as given in the decoder chapter
-  localparam int unsigned StopEndMax = 9;
+  localparam int unsigned StopEndMax = 8;
 
   logic open_q;
   logic last_bits_q;
@@ -78,10 +78,8 @@ module gal_tree_chk
   assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !sort_eng_surv_valid);
   a_no_root_read_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !tree_rrec_root_rd_en);
-  // the first schedule record is read in the cycle of the start event
   a_no_sched_read_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !open_q && !tree_crc_start_valid |-> !tree_cons_sched_rd_en);
+  assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !tree_cons_sched_rd_en);
 
   // a normal end comes after the final node, an early one after a stop
   a_end_reason :

@@ -26,6 +26,7 @@ module gal_cons
     input  logic                            tree_cons_sched_rd_buffer,
     input  logic           [SchedAddrW-1:0] tree_cons_sched_rd_addr,
     output gal_sched_rec_t                  cons_tree_sched_rd_data,
+    output gal_sched_rec_t [           1:0] cons_tree_sched_first,
 
     output gal_hyp_ctx_t [1:0] cons_eng_ctx,
     output logic [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi,
@@ -320,7 +321,19 @@ module gal_cons
       .rd_data(sched_rd_data)
   );
 
+  // the first record of each buffer is kept in a register, so a decode starts without a read
+  gal_sched_rec_t [1:0] first_rec_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_rec_q <= '0;
+    end else if (sched_wr_en && (sched_wr_addr[SchedAddrW-1:0] == '0)) begin
+      first_rec_q[sched_wr_addr[SchedAddrW]] <= sched_wr_data;
+    end
+  end
+
   assign cons_tree_sched_rd_data = gal_sched_rec_t'(sched_rd_data);
+  assign cons_tree_sched_first = first_rec_q;
   assign cons_eng_ctx = ctx_q;
   assign cons_srch_built_valid = built_valid_q;
   assign cons_srch_built.buffer = build_job_q.buffer;

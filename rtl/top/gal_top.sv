@@ -169,6 +169,7 @@ module gal_top
   logic tree_cons_sched_rd_buffer;
   logic [SchedAddrW-1:0] tree_cons_sched_rd_addr;
   gal_sched_rec_t cons_tree_sched_rd_data;
+  gal_sched_rec_t [1:0] cons_tree_sched_first;
   gal_hyp_ctx_t [1:0] cons_eng_ctx;
   logic [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi;
 
@@ -460,6 +461,7 @@ module gal_top
       .tree_cons_sched_rd_buffer (tree_cons_sched_rd_buffer),
       .tree_cons_sched_rd_addr   (tree_cons_sched_rd_addr),
       .cons_tree_sched_rd_data   (cons_tree_sched_rd_data),
+      .cons_tree_sched_first     (cons_tree_sched_first),
       .cons_eng_ctx              (cons_eng_ctx),
       .cons_crc_pi               (cons_crc_pi),
       .enc_cons_req_valid        (enc_cons_req_valid),
@@ -487,6 +489,7 @@ module gal_top
       .tree_cons_sched_rd_buffer(tree_cons_sched_rd_buffer),
       .tree_cons_sched_rd_addr (tree_cons_sched_rd_addr),
       .cons_tree_sched_rd_data (cons_tree_sched_rd_data),
+      .cons_tree_sched_first   (cons_tree_sched_first),
       .cons_eng_ctx            (cons_eng_ctx),
       .sort_eng_surv_valid     (sort_eng_surv_valid),
       .sort_eng_surv           (sort_eng_surv),

@@ -12,6 +12,7 @@ module gal_tree_exec
     output logic                                tree_cons_sched_rd_buffer,
     output logic              [ SchedAddrW-1:0] tree_cons_sched_rd_addr,
     input  gal_sched_rec_t                      cons_tree_sched_rd_data,
+    input  gal_sched_rec_t    [            1:0] cons_tree_sched_first,
     output logic                                tree_rrec_root_rd_en,
     output logic                                tree_rrec_root_rd_buffer,
     output logic              [   RootRowW-1:0] tree_rrec_root_rd_row_a,
@@ -82,7 +83,8 @@ module gal_tree_exec
 
   assign start_take = (state_q == EXEC_IDLE) && srch_tree_start_valid && tree_srch_start_ready;
 
-  // the first record is read with the start, so the fetch does not wait a cycle for it
+  // the first record comes with the start from gal_cons's register, and the reads go on from
+  // the second
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tree_cons_sched_rd_en <= 1'b0;
@@ -93,12 +95,9 @@ module gal_tree_exec
       next_valid_q <= 1'b0;
       next_rec_q <= '0;
     end else begin
-      tree_cons_sched_rd_en <= rd_issue || start_take;
+      tree_cons_sched_rd_en <= rd_issue;
       rd_pending_q <= tree_cons_sched_rd_en;
-      if (start_take) begin
-        tree_cons_sched_rd_buffer <= srch_tree_start.buffer;
-        tree_cons_sched_rd_addr   <= '0;
-      end else if (rd_issue) begin
+      if (rd_issue) begin
         tree_cons_sched_rd_buffer <= start_buffer_q;
         tree_cons_sched_rd_addr <= SchedAddrW'(rd_index_q);
         rd_index_q <= rd_index_q + SchedCountW'(1);
@@ -111,7 +110,10 @@ module gal_tree_exec
       end
       if (state_q == EXEC_IDLE) begin
         rd_index_q   <= start_take ? SchedCountW'(1) : '0;
-        next_valid_q <= 1'b0;
+        next_valid_q <= start_take;
+      end
+      if (start_take) begin
+        next_rec_q <= cons_tree_sched_first[srch_tree_start.buffer];
       end
     end
   end
@@ -204,7 +206,9 @@ module gal_tree_exec
   assign stop_seen = crc_tree_stop && ((state_q == EXEC_FETCH) || (state_q == EXEC_DESCEND)
       || (state_q == EXEC_EVAL) || (state_q == EXEC_LAST));
 
-  assign tree_node_go = crc_tree_room && (state_q != EXEC_DRAIN);
+  // a node whose first step would issue with the stop pulse is held, so the drain does not wait
+  // for that step to come back from gal_sort
+  assign tree_node_go = crc_tree_room && (state_q != EXEC_DRAIN) && !crc_tree_stop;
 
   // main sequence
 

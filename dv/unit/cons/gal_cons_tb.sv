@@ -43,6 +43,7 @@ module gal_cons_tb;
   logic rd_buffer = 1'b0;
   logic [SchedAddrW-1:0] rd_addr = '0;
   gal_sched_rec_t rd_data;
+  gal_sched_rec_t [1:0] sched_first;
   gal_hyp_ctx_t [1:0] eng_ctx;
   logic [1:0][DciKMax-1:0][DciKW-1:0] crc_pi;
   logic enc_req_valid = 1'b0;
@@ -103,6 +104,7 @@ module gal_cons_tb;
       .tree_cons_sched_rd_buffer(rd_buffer),
       .tree_cons_sched_rd_addr  (rd_addr),
       .cons_tree_sched_rd_data  (rd_data),
+      .cons_tree_sched_first    (sched_first),
       .cons_eng_ctx             (eng_ctx),
       .cons_crc_pi              (crc_pi),
       .enc_cons_req_valid       (enc_req_valid),
@@ -427,6 +429,22 @@ module gal_cons_tb;
              ));
         break;
       end
+    end
+
+    // first record, also kept apart for the start of a decode
+    checks++;
+    if (!record_matches(sched_first[buffer], records[0], records[1], records[2])) begin
+      fail($sformatf(
+           "A=%0d E=%0d: first record level %0d index %0d class %0d, model %0d %0d %0d",
+           a,
+           e,
+           sched_first[buffer].level,
+           sched_first[buffer].index,
+           sched_first[buffer].node_class,
+           records[0],
+           records[1],
+           records[2]
+           ));
     end
 
     // schedule records, and the frozen set they imply

@@ -128,6 +128,7 @@ module gal_engine_tb
       .tree_cons_sched_rd_buffer(tree_cons_sched_rd_buffer),
       .tree_cons_sched_rd_addr  (tree_cons_sched_rd_addr),
       .cons_tree_sched_rd_data  (cons_tree_sched_rd_data),
+      .cons_tree_sched_first    (cons_tree_sched_first),
       .tree_rrec_root_rd_en     (tree_rrec_root_rd_en),
       .tree_rrec_root_rd_buffer (tree_rrec_root_rd_buffer),
       .tree_rrec_root_rd_row_a  (tree_rrec_root_rd_row_a),
@@ -218,6 +219,11 @@ module gal_engine_tb
   // gal_cons stand-in: schedule buffers and context
 
   gal_sched_rec_t sched_mem[2][SchedDepth];
+  gal_sched_rec_t [1:0] cons_tree_sched_first;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) cons_tree_sched_first[b] = sched_mem[b][0];
+  end
 
   always_ff @(posedge clk) begin
     if (tree_cons_sched_rd_en) begin
