@@ -991,9 +991,10 @@ Node order
 
 The list evolution never depends on gal_crc, because flagged paths keep
 their slots and compete by metric. gal_tree, gal_node and gal_sort therefore
-go from node to node without waiting for the CRC check. gal_crc takes the
-engine's events into a queue and checks each node's bits, flags and stop test
-behind the engine.
+go from node to node without waiting for the CRC check, and from one decode
+to the next without waiting for the verdict (see `Hypothesis hand-off`_).
+gal_crc takes the engine's events into a queue and checks each node's bits,
+flags and stop test behind the engine.
 
 The queue has 8 entries. Every event of a decode takes one entry: the start,
 each node's reliabilities, the survivor map of each node and the node's bits,
@@ -1023,13 +1024,23 @@ RNTI index and metric zero. The end event of a decode waits in gal_crc for
 the stop test of the last node, so the last node's test decides the verdict
 as in the model.
 
-gal_tree treats the pulse as an abort without the abort flag. It flushes
-gal_node, lets the f/g pipeline and the node in progress drain, and sends
-the end event at most 9 cycles after the pulse. It takes the next start one
-cycle later. The engine may have run list steps of later nodes by the time
-of the pulse, and their results are dropped. The verdict follows once
-gal_crc has passed the decode's remaining queue entries and its output stage
-is free.
+The rule test starts in the cycle in which the slots hold the node's bits.
+The accumulator and the decided count are settled by then, because a node's
+reliabilities and survivor map reach gal_crc before its bits, so the
+accumulator's two partial products are registered in that cycle beside the
+winner's metric and reliability. The winner's metric and reliability are
+multiplied in the next cycle, the four partial products of the left side
+and the two of the right side are summed in the third, and the comparison
+drives the registered stop pulse.
+
+gal_tree treats the pulse as an abort without the abort flag. A node whose
+first list step would issue in the cycle of the pulse is held back. gal_tree
+then flushes gal_node, lets the f/g pipeline and the node in progress drain,
+and sends the end event from the last drain cycle, at most 8 cycles after
+the pulse. The engine may have run list steps of later nodes by the time of
+the pulse, and their results are dropped. The verdict follows once gal_crc
+has passed the decode's remaining queue entries and its output stage is
+free.
 
 .. list-table:: Stop latency
    :header-rows: 1
@@ -1044,11 +1055,56 @@ is free.
    * - Slot selection
      - 1
    * - Rule test
-     - 4
+     - 2
    * - Stop pulse
      - 1
    * - Stop pulse to the end event
-     - at most 9
+     - at most 8
+   * - End event to the next start, with the next hypothesis loaded
+     - 1
+
+Hypothesis hand-off
+~~~~~~~~~~~~~~~~~~~
+
+gal_tree takes a new start in the cycle after its end event. gal_srch
+offers the next loaded hypothesis in the cycle in which that end event
+arrives, so when the front end keeps up, the engine accepts the next start
+1 cycle after the end event. gal_cons keeps the first schedule record of
+each buffer in a register, so the engine takes the first node with the
+start and fetches the later records from the schedule memory.
+
+gal_crc finishes the previous decode behind the new one. Its queue holds the
+previous decode's remaining events and then the new start. It copies a
+decode's context from the buffer named in that decode's start event when the
+event leaves the queue, and its verdict stage reads the interleaver table of
+the winner's own buffer. Only the stop test of the decode that the engine
+runs can raise ``crc_tree_stop``. A buffer pair is released when gal_srch
+takes its verdict, and gal_crc sends a verdict only after the decode's end
+event, so the engine and gal_crc are both done with the pair by then. With
+two pairs, at most one verdict is due while the engine decodes, and a start
+is never accepted for the pair of that verdict. An abort, a bus error or a
+reset still releases every pair of a job before its completion, because
+every started decode returns exactly one verdict.
+
+The bound checkers check these rules. ``gal_srch_chk`` checks that a start
+is accepted only while no decode runs, with at most one verdict due and
+never on the pair of that verdict, that verdicts come in start order and
+after their decode's end event, that a pair is free only when neither the
+engine nor gal_crc holds it, and that every verdict releases a held pair.
+``gal_tree_chk`` checks that a start reads the context of its own
+hypothesis, and ``gal_crc_chk`` that gal_crc's start and its verdict do
+too.
+
+gal_cons keeps, for each buffer, the N, K, E and rate-matching mode of the
+schedule and interleaver table that it holds. A build for the same code
+keeps them and the node count, writes the rest of the context (tag, RNTIs,
+list size and threshold) and is answered 2 cycles after it is taken, where
+a full build of the benchmark code takes 109 cycles (``make test-cons``).
+In a search of one aggregation level and one payload size every hypothesis
+after the first two keeps its buffer's schedule. gal_srch counts the cycles
+in which the engine is free and the next pair has its LLRs but not its
+schedule (``front_sched_wait_count`` of gal_srch_front, a counter for the
+testbenches).
 
 LLR stage memories
 ~~~~~~~~~~~~~~~~~~
@@ -1098,13 +1154,13 @@ Measured figures
      - Measured
      - Budget or target
    * - Benchmark decode (N = 512, K = 64, E = 432, L = 8), start to verdict
-     - 417 cycles, 45 list steps
+     - 412 cycles, 45 list steps
      - at most 1,300 cycles
    * - List-step loop
      - 4 to 5 cycles
      - 6 cycles
    * - Last survivors of a node to the first candidates of the next
-     - 9.6 to 10.1 cycles mean per test, 18 at most
+     - 9.5 to 10.1 cycles mean per test, 18 at most
      - none
    * - Queue occupancy, benchmark test
      - 1 entry at most
@@ -1113,37 +1169,45 @@ Measured figures
      - 2 entries at most
      - below 8
    * - Stop pulse to the end event
-     - 9 cycles at most
-     - 9 cycles
+     - 7 cycles at most
+     - 8 cycles
    * - Stop pulse to the verdict
-     - 15 cycles at most
+     - 13 cycles at most
+     - none
+   * - Stop pulse to the next start, starts back to back
+     - 3.9 and 4.0 cycles mean (seeds 1 and 2), 3 to 14 cycles
      - none
    * - List steps started after the stopping node
      - 2 at most
      - none
-   * - Noise-only decode at the default threshold, start to verdict, as a
-       share of the full decode of the same code (``noise`` test, seed 1,
-       40 frames per level), E = 432, 864 and 1,728
-     - 46.8%, 42.6% and 46.2%
+   * - Noise-only decode at the default threshold as a share of the full
+       decode of the same code, engine period (start to the next start,
+       the last decode to its verdict), 40 frames back to back per level,
+       E = 432, 864 and 1,728
+     - 53.2%, 42.5% and 41.6% (seed 1), 50.3%, 44.3% and 43.3% (seed 2)
      - at most 45%
+   * - The same, each decode alone from start to verdict
+     - 50.8%, 45.4% and 43.1% (seed 1), 45.1%, 43.6% and 44.0% (seed 2)
+     - none
 
 The queue figures cover every test of ``make test-engine``, including the
 ``abandon`` test, which decodes the benchmark code at E = 432, 864 and 1,728
 with the default threshold, and the tests of random codes from N = 32 to 512.
 ``gal_crc_chk`` fails a run on a queue overflow, and ``gal_tree_chk`` on an
-end later than 9 cycles after a stop.
+end later than 8 cycles after a stop.
 
-The ``noise`` test measures the engine alone, so its shares leave out the
-front end and the result write. They are above the model's figures of
-`Metric abandonment`_, and two costs that the model's count leaves out are
-the likely cause, though no run has split them out. A stopped decode reaches
-its verdict up to 24 cycles after the stopping node's last survivors (11 to
-the stop pulse by the table above, and at most 13 more in this test), and
-the RTL takes about 10 cycles between nodes where the cycle count of
-`Decode cycle count`_ budgets the descent alone. The 40 frames per level are
-also a small sample, and seed 2 gives 48.2%, 44.6% and 40.0%. The frames
-drawn depend on the engine's timing, because the testbench draws from one
-random stream every cycle, so a change of timing also changes the sample.
+The ``noise`` test measures the engine alone. Its testbench holds the next
+hypothesis ready, as a front end that keeps up would, and the full decode in
+the denominator is measured from start to verdict. The engine period at
+E = 432 misses the target. Most of the gap is the time between nodes, about
+10 cycles where the cycle count of `Decode cycle count`_ budgets the descent
+alone, and the 14 cycles from a start to the first candidates, while a
+stopped decode now costs about 13 cycles from its stopping node's last
+survivors to the next start (9 to the stop pulse by the table above and 4
+more). No run has split the gap further. The 40 frames per level are a small
+sample, and the frames drawn depend on the engine's timing, because the
+testbench draws from one random stream every cycle, so a change of timing
+also changes the sample.
 
 Cycles per list step, from a node's first candidates to its last survivors,
 over the ``cover`` test (seed 1):
@@ -1194,8 +1258,8 @@ over the ``cover`` test (seed 1):
 
 A single-step node costs 4 cycles in the loop. The parity classes take a
 fifth cycle on every step after the first, in which the next pair flip is
-chosen. The benchmark decode takes 34 cycles more than the model's count,
-which leaves out the verdict output.
+chosen. The benchmark decode takes 412 cycles against the model's count of
+341, which leaves out the verdict output.
 
 The ``cover`` test fails unless every class at sizes 8, 16 and 32 is
 decoded at every list size. The ``roots`` test decodes the four one-node

@@ -30,14 +30,21 @@ that covers the finding, or says plainly that none exists yet.
        crc_rnti) and ``make test-engine``, where ``gal_crc_chk`` asserts that
        no hit or payload leaves a stopped decode and that a decode with
        threshold 0 never ends on the rule, and ``gal_tree_chk`` that a stop
-       flushes gal_node at once and ends the decode within 9 cycles. The
+       flushes gal_node at once and ends the decode within 8 cycles. The
        abandonment rule: ``make test-crc`` (crc_abandon,
        crc_abandon_random) and ``make test-engine`` (engine_abandon, the RTL's
        verdict equal to the model's). ``make model-noise`` measures the
        noise-only decode time at aggregation levels 4, 8 and 16 against the
-       45% target. ``make test-top-noise`` and ``make test-top``
-       (noise_time) measure the same share on the RTL from LLRs resident to
-       the verdict at E = 432, 864 and 1,728 with the default threshold, and
+       45% target. ``make test-engine`` (engine_noise) measures the engine
+       period of noise-only decodes started back to back, with the next
+       decode taken 1 cycle after a stopped decode's end and gal_crc's
+       verdict behind it. ``make test-srch`` and ``make test-cons`` cover
+       that hand-off and the kept schedule of a repeated code, and every
+       search test of ``make test-top`` runs both. At E = 432 the engine period misses the target (50.3%
+       and 53.2% over two seeds of 40 frames), and at E = 864 and 1,728 it
+       is met in both seeds. ``make test-top-noise`` and ``make test-top``
+       (noise_time) measure the share on the RTL from LLRs resident to the
+       verdict at E = 432, 864 and 1,728 with the default threshold, and
        fail (a listed known issue).
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The

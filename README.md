@@ -58,7 +58,7 @@ header for software is `sw/gal_regs.h`.
 - Every node class: gal_cons emits and gal_node decodes leaf, rate-0, rate-1,
   REP, SPC and Type-I to Type-V nodes at sizes up to 32, at every list size.
 - Early end: gal_crc checks each node's bits off the list-step loop and stops
-  the decode, like an abort and within 9 cycles, when every path is flagged
+  the decode, like an abort and within 8 cycles, when every path is flagged
   or the metric abandonment rule holds. The engine never waits for gal_crc
   except for room in its 8-entry report queue. The rule compares the best
   unflagged path's absolute metric with the reliability of its frozen
@@ -66,7 +66,9 @@ header for software is `sw/gal_regs.h`.
   default for software is 0x5600 (`GAL_ABANDON_DEFAULT` in `sw/gal_regs.h`).
 - The front end of the next hypothesis (gather, recovery, construction)
   overlaps the running decode through two buffer pairs that carry the whole
-  hypothesis context.
+  hypothesis context. The engine takes the next hypothesis 1 cycle after a
+  decode's end while gal_crc sends the previous verdict, and a hypothesis of
+  the code that its buffer already holds keeps the built schedule.
 - SEARCH jobs: candidate list fetch and check, duplicate merging, both
   payload sizes back to back, the better of two passing sizes, nested
   duplicate hits dropped, hits in candidate order.
@@ -156,7 +158,7 @@ each step.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 417 cycles, 45 list steps | `test-engine` (bench) |
+| decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 412 cycles, 45 list steps | `test-engine` (bench) |
 | the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 490 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 504 from the last LLR beat to the result write, 555 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,142 hits, 858 misses, 35,138 checks), a quarter of them decoded with the default abandonment threshold | `test-top-3000` |
@@ -164,7 +166,7 @@ each step.
 | blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,961 cycles with memory latency 1, 14,702 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 8,389 and 8,974. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
 | noise-only mean decode time, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit | `test-top-noise` |
 | the same, short run in CI | at most 45% | 53.8%, 47.1% and 48.7% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
-| the same, list engine alone, engine start to verdict | at most 45% | 46.8%, 42.6% and 46.2% (seed 1), 55.2%, 43.8% and 44.9% (seed 2), 40 frames each, against a full decode of 417 cycles | `test-engine` (noise) |
+| the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 53.2%, 42.5% and 41.6% (seed 1), 50.3%, 44.3% and 43.3% (seed 2), 40 frames each, against a full decode of 412 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16 | at most 45% | 40.1%, 35.7% and 35.6%, counted in list steps | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.158 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
