@@ -159,13 +159,13 @@ each step.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 412 cycles, 45 list steps | `test-engine` (bench) |
-| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 490 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 504 from the last LLR beat to the result write, 555 in the completion record (from dispatch) | `test-top` (decode_latency) |
+| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 485 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 499 from the last LLR beat to the result write, 550 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,142 hits, 858 misses, 35,138 checks), a quarter of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
-| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,961 cycles with memory latency 1, 14,702 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 8,389 and 8,974. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
-| noise-only mean decode time, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit | `test-top-noise` |
-| the same, short run in CI | at most 45% | 53.8%, 47.1% and 48.7% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
+| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,321 cycles with memory latency 1, 14,246 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 7,756 and 8,645. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
+| noise-only mean decode time, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit, measured before the hand-off and the kept schedule and not repeated since | `test-top-noise` |
+| the same, short run in CI | at most 45% | 46.6%, 39.6% and 40.0% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
 | the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 53.2%, 42.5% and 41.6% (seed 1), 50.3%, 44.3% and 43.3% (seed 2), 40 frames each, against a full decode of 412 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16 | at most 45% | 40.1%, 35.7% and 35.6%, counted in list steps | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.158 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
@@ -258,18 +258,18 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
 - `top.noise_time` fails. With the default threshold and time counted from
-  LLRs resident to the verdict, noise-only decodes take 54.8%, 50.4% and
-  46.4% of a full decode at E = 432, 864 and 1,728 over 200 frames
-  (`test-top-noise`), against 45%. No noise frame gave a hit. The list
-  engine alone comes closer (42.6% to 55.2% over 40 frames per level and
-  seed). A full decode at E = 432 takes 490 cycles from LLRs resident to the
-  verdict and 417 from the engine's start, so 73 cycles of schedule build
-  and start hand-off come first, a fixed cost that weighs more in a short
-  decode. The model's figures (40.1%, 35.7%, 35.6%) count list steps, while
-  the RTL also spends about 10 cycles between nodes. The rule was changed
-  twice, the engine was made to run ahead of gal_crc, and the one-cycle wait
-  that lets gal_tree's f/g stage start from registers added a cycle per
-  node. The target is still missed.
+  LLRs resident to the verdict, noise-only decodes take 46.6%, 39.6% and
+  40.0% of a full decode at E = 432, 864 and 1,728 over 24 frames
+  (`test-top`), against 45%. The 200-frame run (`test-top-noise`) gave
+  54.8%, 50.4% and 46.4% before the hand-off and the kept schedule, and has
+  not been repeated since. No noise frame gave a hit. The list engine's
+  period with the starts back to back is 50.3% and 53.2% at E = 432 over
+  two seeds of 40 frames and below 45% at E = 864 and 1,728 (`test-engine`).
+  The model's figures (40.1%, 35.7%, 35.6%) count list steps, while the RTL
+  also spends about 10 cycles between nodes and 14 from a start to the
+  first candidates. A stopped decode costs about 13 cycles from its stopping
+  node's survivors to the next start. The target is still missed at
+  E = 432.
 - The error-rate gap with the default threshold is 0.203 dB and 0.213 dB at
   levels 8 and 16, within 0.05 dB of the 0.25 dB limit.
 - A clean frame decoded under an RNTI close in value to the sent one (within
