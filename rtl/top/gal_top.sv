@@ -169,6 +169,7 @@ module gal_top
   logic tree_cons_sched_rd_buffer;
   logic [SchedAddrW-1:0] tree_cons_sched_rd_addr;
   gal_sched_rec_t cons_tree_sched_rd_data;
+  gal_sched_rec_t [1:0] cons_tree_sched_first;
   gal_hyp_ctx_t [1:0] cons_eng_ctx;
   logic [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi;
 
@@ -191,6 +192,7 @@ module gal_top
   logic tree_crc_start_valid;
   gal_engine_start_t tree_crc_start;
   logic tree_crc_end_valid;
+  logic tree_srch_end_valid;
   logic tree_crc_end_aborted;
   logic crc_tree_room;
   logic crc_tree_stop;
@@ -414,6 +416,7 @@ module gal_top
       .tree_srch_start_ready    (tree_srch_start_ready),
       .srch_tree_start          (srch_tree_start),
       .srch_eng_abort           (srch_eng_abort),
+      .tree_srch_end_valid      (tree_srch_end_valid),
       .crc_srch_verdict_valid   (crc_srch_verdict_valid),
       .srch_crc_verdict_ready   (srch_crc_verdict_ready),
       .crc_srch_verdict         (crc_srch_verdict)
@@ -458,6 +461,7 @@ module gal_top
       .tree_cons_sched_rd_buffer (tree_cons_sched_rd_buffer),
       .tree_cons_sched_rd_addr   (tree_cons_sched_rd_addr),
       .cons_tree_sched_rd_data   (cons_tree_sched_rd_data),
+      .cons_tree_sched_first     (cons_tree_sched_first),
       .cons_eng_ctx              (cons_eng_ctx),
       .cons_crc_pi               (cons_crc_pi),
       .enc_cons_req_valid        (enc_cons_req_valid),
@@ -485,6 +489,7 @@ module gal_top
       .tree_cons_sched_rd_buffer(tree_cons_sched_rd_buffer),
       .tree_cons_sched_rd_addr (tree_cons_sched_rd_addr),
       .cons_tree_sched_rd_data (cons_tree_sched_rd_data),
+      .cons_tree_sched_first   (cons_tree_sched_first),
       .cons_eng_ctx            (cons_eng_ctx),
       .sort_eng_surv_valid     (sort_eng_surv_valid),
       .sort_eng_surv           (sort_eng_surv),
@@ -492,6 +497,7 @@ module gal_top
       .tree_crc_start          (tree_crc_start),
       .tree_crc_end_valid      (tree_crc_end_valid),
       .tree_crc_end_aborted    (tree_crc_end_aborted),
+      .tree_srch_end_valid     (tree_srch_end_valid),
       .crc_tree_room           (crc_tree_room),
       .crc_tree_stop           (crc_tree_stop),
       .tree_node_start         (tree_node_start),

@@ -12,6 +12,7 @@ module gal_tree
     output logic                                                      tree_cons_sched_rd_buffer,
     output logic              [SchedAddrW-1:0]                        tree_cons_sched_rd_addr,
     input  gal_sched_rec_t                                            cons_tree_sched_rd_data,
+    input  gal_sched_rec_t    [           1:0]                        cons_tree_sched_first,
     output logic                                                      tree_rrec_root_rd_en,
     output logic                                                      tree_rrec_root_rd_buffer,
     output logic              [  RootRowW-1:0]                        tree_rrec_root_rd_row_a,
@@ -29,6 +30,7 @@ module gal_tree
     output gal_engine_start_t                                         tree_crc_start,
     output logic                                                      tree_crc_end_valid,
     output logic                                                      tree_crc_end_aborted,
+    output logic                                                      tree_srch_end_valid,
     output logic                                                      tree_node_start,
     output gal_node_cmd_t                                             tree_node_cmd,
     output logic                                                      tree_node_go,
@@ -82,6 +84,8 @@ module gal_tree
     end
   end
 
+  assign tree_srch_end_valid = tree_crc_end_valid;
+
   gal_tree_exec u_exec (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -94,6 +98,7 @@ module gal_tree
       .tree_cons_sched_rd_buffer(tree_cons_sched_rd_buffer),
       .tree_cons_sched_rd_addr  (tree_cons_sched_rd_addr),
       .cons_tree_sched_rd_data  (cons_tree_sched_rd_data),
+      .cons_tree_sched_first    (cons_tree_sched_first),
       .tree_rrec_root_rd_en     (tree_rrec_root_rd_en),
       .tree_rrec_root_rd_buffer (tree_rrec_root_rd_buffer),
       .tree_rrec_root_rd_row_a  (tree_rrec_root_rd_row_a),

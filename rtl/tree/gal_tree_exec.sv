@@ -12,6 +12,7 @@ module gal_tree_exec
     output logic                                tree_cons_sched_rd_buffer,
     output logic              [ SchedAddrW-1:0] tree_cons_sched_rd_addr,
     input  gal_sched_rec_t                      cons_tree_sched_rd_data,
+    input  gal_sched_rec_t    [            1:0] cons_tree_sched_first,
     output logic                                tree_rrec_root_rd_en,
     output logic                                tree_rrec_root_rd_buffer,
     output logic              [   RootRowW-1:0] tree_rrec_root_rd_row_a,
@@ -54,8 +55,7 @@ module gal_tree_exec
     EXEC_DESCEND,
     EXEC_EVAL,
     EXEC_LAST,
-    EXEC_DRAIN,
-    EXEC_END
+    EXEC_DRAIN
   } exec_state_e;
 
   exec_state_e state_q;
@@ -77,11 +77,16 @@ module gal_tree_exec
   // verilator lint_on UNUSEDSIGNAL
   logic [SchedCountW-1:0] cur_index_q;
   logic rd_issue;
+  logic start_take;
   logic advance;
 
-  assign rd_issue = (state_q != EXEC_IDLE) && (state_q != EXEC_DRAIN) && (state_q != EXEC_END)
-      && !next_valid_q && !rd_pending_q && !tree_cons_sched_rd_en && (rd_index_q < node_count_q);
+  assign rd_issue = (state_q != EXEC_IDLE) && (state_q != EXEC_DRAIN) && !next_valid_q
+      && !rd_pending_q && !tree_cons_sched_rd_en && (rd_index_q < node_count_q);
 
+  assign start_take = (state_q == EXEC_IDLE) && srch_tree_start_valid && tree_srch_start_ready;
+
+  // the first record comes with the start from gal_cons's register, and the reads go on from
+  // the second
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tree_cons_sched_rd_en <= 1'b0;
@@ -106,8 +111,11 @@ module gal_tree_exec
         next_valid_q <= 1'b0;
       end
       if (state_q == EXEC_IDLE) begin
-        rd_index_q   <= '0;
-        next_valid_q <= 1'b0;
+        rd_index_q   <= start_take ? SchedCountW'(1) : '0;
+        next_valid_q <= start_take;
+      end
+      if (start_take) begin
+        next_rec_q <= cons_tree_sched_first[srch_tree_start.buffer];
       end
     end
   end
@@ -200,14 +208,15 @@ module gal_tree_exec
   assign stop_seen = crc_tree_stop && ((state_q == EXEC_FETCH) || (state_q == EXEC_DESCEND)
       || (state_q == EXEC_EVAL) || (state_q == EXEC_LAST));
 
-  assign tree_node_go = crc_tree_room && (state_q != EXEC_DRAIN);
+  // a node whose first step would issue with the stop pulse is held, so the drain does not wait
+  // for that step to come back from gal_sort
+  assign tree_node_go = crc_tree_room && (state_q != EXEC_DRAIN) && !crc_tree_stop;
 
   // main sequence
 
   logic abort_now;
 
-  assign abort_now = srch_eng_abort && (state_q != EXEC_IDLE) && (state_q != EXEC_END)
-      && (state_q != EXEC_DRAIN);
+  assign abort_now = srch_eng_abort && (state_q != EXEC_IDLE) && (state_q != EXEC_DRAIN);
   logic cur_node_last;
   logic node_done_q;
   logic node_done;
@@ -310,7 +319,7 @@ module gal_tree_exec
       case (state_q)
         EXEC_IDLE: begin
           tree_srch_start_ready <= crc_tree_room;
-          if (srch_tree_start_valid && tree_srch_start_ready) begin
+          if (start_take) begin
             tree_srch_start_ready <= 1'b0;
             start_buffer_q <= srch_tree_start.buffer;
             start_list_log2_q <= srch_tree_start.list_log2;
@@ -410,16 +419,12 @@ module gal_tree_exec
         EXEC_DRAIN: begin
           tree_node_flush <= 1'b1;
           if (!fg_busy && !node_tree_busy && !exec_fg_op_valid && !op_issue_valid_q) begin
-            state_q <= EXEC_END;
+            tree_crc_end_valid <= 1'b1;
+            tree_crc_end_aborted <= aborted_q;
+            tree_node_flush <= 1'b0;
+            exec_decode_done <= 1'b1;
+            state_q <= EXEC_IDLE;
           end
-        end
-
-        EXEC_END: begin
-          tree_crc_end_valid <= 1'b1;
-          tree_crc_end_aborted <= aborted_q;
-          tree_node_flush <= 1'b0;
-          exec_decode_done <= 1'b1;
-          state_q <= EXEC_IDLE;
         end
 
         default: state_q <= EXEC_IDLE;

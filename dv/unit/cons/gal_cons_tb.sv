@@ -7,6 +7,7 @@ module gal_cons_tb;
 
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned FrontEndCycles = 600;
+  localparam int unsigned ReuseCycles = 4;
   localparam int unsigned EncBeatsMax = EncNMax / EncMaskBeat;
   localparam int DirectedA[4] = '{40, 130, 135, 1};
   localparam int DirectedE[4] = '{432, 351, 321, 25};
@@ -42,6 +43,7 @@ module gal_cons_tb;
   logic rd_buffer = 1'b0;
   logic [SchedAddrW-1:0] rd_addr = '0;
   gal_sched_rec_t rd_data;
+  gal_sched_rec_t [1:0] sched_first;
   gal_hyp_ctx_t [1:0] eng_ctx;
   logic [1:0][DciKMax-1:0][DciKW-1:0] crc_pi;
   logic enc_req_valid = 1'b0;
@@ -106,6 +108,7 @@ module gal_cons_tb;
       .tree_cons_sched_rd_buffer(rd_buffer),
       .tree_cons_sched_rd_addr  (rd_addr),
       .cons_tree_sched_rd_data  (rd_data),
+      .cons_tree_sched_first    (sched_first),
       .cons_eng_ctx             (eng_ctx),
       .cons_crc_pi              (crc_pi),
       .enc_cons_req_valid       (enc_req_valid),
@@ -444,6 +447,22 @@ module gal_cons_tb;
       end
     end
 
+    // first record, also kept apart for the start of a decode
+    checks++;
+    if (!record_matches(sched_first[buffer], records[0], records[1], records[2])) begin
+      fail($sformatf(
+           "A=%0d E=%0d: first record level %0d index %0d class %0d, model %0d %0d %0d",
+           a,
+           e,
+           sched_first[buffer].level,
+           sched_first[buffer].index,
+           sched_first[buffer].node_class,
+           records[0],
+           records[1],
+           records[2]
+           ));
+    end
+
     // schedule records, and the frozen set they imply
     sched_expected[buffer].delete();
     begin
@@ -508,6 +527,41 @@ module gal_cons_tb;
     if (e > EMax) e = EMax;
     if (e < k) e = k;
   endfunction
+
+  // hypotheses of a search on alternating buffers, where a buffer that holds the code
+  // already keeps its schedule and table; each build is checked in full against the model
+  task automatic test_search_builds(output int reused, output int reuse_cycles_max,
+                                    output int fresh);
+    int held_a[2] = '{-1, -1};
+    int held_e[2] = '{-1, -1};
+    // runs of six hypotheses of one code, as a search of one aggregation level gives
+    int codes_a[4] = '{40, 40, 40, 57};
+    int codes_e[4] = '{432, 864, 1728, 432};
+    int build_cycles;
+    reused = 0;
+    fresh = 0;
+    reuse_cycles_max = 0;
+    for (int i = 0; i < 24; i++) begin
+      int buffer = i % 2;
+      int a = codes_a[i/6];
+      int e = codes_e[i/6];
+      bit same = (held_a[buffer] == a) && (held_e[buffer] == e);
+      run_build(1'(buffer), a, e, build_cycles);
+      held_a[buffer] = a;
+      held_e[buffer] = e;
+      if (same) begin
+        reused++;
+        if (build_cycles > reuse_cycles_max) reuse_cycles_max = build_cycles;
+        checks++;
+        if (build_cycles > ReuseCycles) begin
+          fail($sformatf("A=%0d E=%0d: build of the held code took %0d cycles", a, e, build_cycles
+               ));
+        end
+      end else begin
+        fresh++;
+      end
+    end
+  endtask
 
   task automatic test_builds(input int count);
     int build_cycles;
@@ -659,6 +713,19 @@ module gal_cons_tb;
                build_mode_seen[1], build_mode_seen[2], other_reads);
       $display("cons build cycles: benchmark N=512 K=64 E=432 %0d, A=130 E=351 %0d, worst %0d",
                bench_cycles, longest_cycles, build_cycles_max);
+      begin
+        int reused;
+        int reuse_cycles_max;
+        int fresh;
+        test_search_builds(reused, reuse_cycles_max, fresh);
+        checks++;
+        if (reused == 0) fail("no build kept the held schedule");
+        $display("cons build of a held code in a search: %0d kept, at most %0d cycles, %0d built",
+                 reused, reuse_cycles_max, fresh);
+        // after a reset no buffer holds a code
+        do_reset();
+        test_search_builds(reused, reuse_cycles_max, fresh);
+      end
       $display("TEST cons_build %s", (errors == errors_before) ? "PASS" : "FAIL");
     end
 
