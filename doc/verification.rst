@@ -53,7 +53,7 @@ Every line and arm that no run reached is listed in
 wiring and types only, so they have no points. Lines left out of the figures
 are listed with their reasons in ``dv/cov/exclusions.txt``, and an exclusion
 that holds no point fails the target. ``make COV=0`` builds the testbenches
-without coverage, and ``make mutants`` builds its copies that way.
+without coverage.
 
 The cover points of the top-level tests are in ``dv/tb/gal_tb_cover.sv``.
 Each bin is reported by name with its hit count, and a bin that was never
@@ -172,8 +172,15 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds one-line RTL faults, drawn with shuf by
 ``dv/mutants/draw.py`` across the units from a fixed list of operators,
 about half in control logic. These are deliberate test bugs. ``make
-mutants`` applies each row to a copy of the tree and runs the row's test
-until its first failing line. A row that its test does not fail must be
+mutants`` applies each row to a copy of the tree, builds the row's unit
+testbench there, and runs only the runs of the row's test whose coverage data
+in ``build/cov/data`` shows the row's line executed, the run that executed it
+most often first, until the first failing test line. A row whose line has no
+coverage point (a continuous assignment, for example), or whose test left no
+data, runs its whole test. A row whose line no run executed survives without
+a run. A failure that comes from the ``timeout`` of a unit target, a build
+error or a crash without a test line is no kill, and the row is reported as
+an error. A row that its test does not fail must be
 proved equivalent by ``make mutants-eqy`` or carry a written waiver, and at
 most two rows are waived. Each proved row has an eqy configuration in
 ``dv/mutants/eqy/``, or a Yosys equivalence script there when eqy's

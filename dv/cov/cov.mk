@@ -46,7 +46,8 @@ COV_EXPECT = $(foreach t,$(TB_TESTS),top.$(t).$(TB_SEED)) \
   dma_ram_array.1 dma_ram_macros.1 \
   $(foreach t,$(SORT_TESTS),$(foreach s,$(SORT_SEEDS),sort.$(t).$(s))) \
   $(foreach s,$(SRCH_SEEDS),srch.$(s)) $(foreach s,$(RREC_SEEDS),rrec.$(s)) \
-  $(foreach s,$(CONS_SEEDS),cons.$(s)) $(foreach s,$(ENC_SEEDS),enc.$(s)) enc_cons.1 \
+  $(foreach s,$(CONS_SEEDS),cons.$(s)) $(foreach s,$(ENC_SEEDS),enc.$(s)) \
+  $(foreach s,$(ENC_CONS_SEEDS),enc_cons.$(s)) \
   host.$(HOST_SEED)
 
 .PHONY: coverage
@@ -55,6 +56,3 @@ COV_EXPECT = $(foreach t,$(TB_TESTS),top.$(t).$(TB_SEED)) \
 coverage:
 	python3 dv/cov/report.py --data $(COV_DATA) --out $(COV_DIR) --exclusions $(COV_EXCLUSIONS) \
 	  --expect $(COV_EXPECT)
-
-# mutant copies only need their verdicts
-mutants: export COV := 0

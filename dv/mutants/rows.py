@@ -9,18 +9,25 @@ def load():
     return [line.split("\t") for line in lines if line.strip()]
 
 
+def locate(row, lines):
+    """Index of the row's line in lines, None when it is gone."""
+    number, old = row[3], row[6]
+    index = int(number) - 1
+    if index < len(lines) and lines[index].strip() == old:
+        return index
+    # edits above the line move it; a single exact match elsewhere is the same line
+    matches = [i for i, line in enumerate(lines) if line.strip() == old]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply(row, tree):
     """Apply the row to its file under tree; False when its line is gone."""
-    path, number, old, new = row[2], row[3], row[6], row[7]
+    path, old, new = row[2], row[6], row[7]
     target = pathlib.Path(tree) / path
     lines = target.read_text().splitlines(keepends=True)
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
-        # edits above the line move it; a single exact match elsewhere is the same line
-        matches = [i for i, line in enumerate(lines) if line.strip() == old]
-        if len(matches) != 1:
-            return False
-        index = matches[0]
+    index = locate(row, lines)
+    if index is None:
+        return False
     lines[index] = lines[index].replace(old, new, 1)
     target.write_text("".join(lines))
     return True

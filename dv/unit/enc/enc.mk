@@ -1,5 +1,6 @@
 ENC_BUILD := $(BUILD)/enc
 ENC_SEEDS := 1 2
+ENC_CONS_SEEDS := 1
 ENC_CASES := $(ENC_BUILD)/cases.txt
 ENC_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_enc_tb
@@ -30,9 +31,10 @@ $(ENC_BUILD)/cons/Vgal_enc_tb: $(ENC_DEPS) rtl/cons/cons.f $(wildcard rtl/cons/*
 	  $(ENC_CONS_SRC) > $(ENC_BUILD)/build_cons.txt 2>&1 || { tail -40 $(ENC_BUILD)/build_cons.txt; exit 1; }
 
 # a run that stops early prints no pass line, so it fails
-test-enc: $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb $(ENC_CASES)
+test-enc: $(if $(ENC_SEEDS),$(ENC_BUILD)/obj/Vgal_enc_tb) \
+  $(if $(ENC_CONS_SEEDS),$(ENC_BUILD)/cons/Vgal_enc_tb) $(ENC_CASES)
 	@status=0; \
-	for run in $(addprefix obj:,$(ENC_SEEDS)) cons:1; do \
+	for run in $(addprefix obj:,$(ENC_SEEDS)) $(addprefix cons:,$(ENC_CONS_SEEDS)); do \
 	  variant=$${run%%:*}; seed=$${run##*:}; \
 	  out=$(ENC_BUILD)/run.$$variant.$$seed.txt; \
 	  timeout 900 $(ENC_BUILD)/$$variant/Vgal_enc_tb +seed=$$seed +cases=$(ENC_CASES) \
