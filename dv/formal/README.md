@@ -1,10 +1,14 @@
 # Formal proofs
 
 `make formal` runs one SymbiYosys task per row of the table below and prints
-one `TEST formal_<unit>_<task>` line for each, with its wall-clock time. A
-task passes only on its own `DONE (PASS)` line, so a failed, undecided,
-timed-out or crashed run fails. Every task has a `timeout` in its sby file
-(120 s to 1,500 s), and the make rule stops a run after 1,800 s. Proofs listed in
+one `TEST formal_<unit>_<task>` line for each, with its wall-clock and
+processor time. A task passes only on its own `DONE (PASS)` line, so a failed,
+undecided, over-bound or crashed run fails. Each task is bounded by its depth
+and by the `timeout` of its sby file (120 s to 1,500 s), which
+`dv/formal/prove.sh` applies as a limit on the processor time of each process
+of the task instead of on wall-clock time. A proof therefore decides the same
+on a loaded machine as on an idle one. The script stops a run after 7,200 s of
+wall-clock time only to catch a hang. Proofs listed in
 `dv/formal/known_failures.txt` are reported but do not fail the target.
 
 Each wrapper (`gal_<unit>_formal.sv`) holds the unit, resets it in the first
@@ -39,8 +43,8 @@ in the checker.
 | `srch:cover` | cover, 24 | smtbmc boolector | a job that completes with one hit is reached |
 
 The tasks run side by side, `FORMAL_JOBS` at a time (`JOBS` unless given),
-and `.ci/run` runs them one at a time because their bounds are wall-clock
-time and the test stage runs beside them. `make formal JOBS=4` on four cores
+and `.ci/run` runs two at a time beside the test stage, or one on fewer than
+four jobs. `make formal JOBS=4` on four cores
 of the otherwise idle six-core machine took 267 s of wall time. An earlier run of the tasks one after another, with the machine's
 other cores busy, took 1,106 s. The two known failures spend their full
 bounds (244 s) and gal_sort's rule proof took 119 s. The gal_srch tasks took
