@@ -228,7 +228,7 @@ so a run under ``taskset -c 0,1`` uses two.
      - at once, beside test
    * - mutants
      - ``MUTANT_EQY=read make mutants``
-     - at once, beside test, with half the jobs
+     - for each test target once test has run it, with half the jobs
 
 ``make test`` runs its targets side by side, each into its own file, and a
 unit testbench build takes at most two jobs. The longest step is the build of
@@ -244,16 +244,15 @@ testbench also run side by side. The gal_dma, gal_host, gal_srch and gal_enc
 testbenches and their mutant copies are compiled at ``-O0``, because with
 optimization they take minutes to compile and seconds to run.
 
-The mutant rows need nothing from the test stage, so they start with it. They
-get half the jobs (one on two cores) because the test stage asks for all of
-them, and a row builds with at most two. A row copies ``rtl/``, ``dv/`` and
-the Makefile, applies its line, builds only its unit's testbench without
-coverage and runs only that unit's test, which is stopped at its first
-failing line. The copies compile through the object cache of the tree
-(``build/ccache``). Rows that start together find nothing of one another in
-it, so the first row of each test runs alone, and the other rows of that test
-start when it has ended and recompile only the groups of generated files that
-their line changes.
+The rows of a test target start once ``make test`` has run that target,
+because they take its coverage data to choose their runs. They get half the
+jobs (one on two cores), and a row builds with at most two. A row copies
+``rtl/``, ``dv/`` and the Makefile, applies its line and builds only its
+unit's testbench, with coverage as ``make test`` builds it, so the copy
+compiles through the object cache of the tree (``build/ccache``) and
+recompiles only the groups of generated files that its line changes. The
+first row of each test still runs alone, which fills the cache for the other
+rows when ``make mutants`` runs without a test stage before it.
 The verdicts of the equivalence proofs are read once
 ``mutants-eqy`` has ended, which ``.ci/run`` marks with the file named in
 ``MUTANT_EQY_DONE``.
