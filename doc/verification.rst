@@ -182,11 +182,13 @@ a run. A failure that comes from the ``timeout`` of a unit target, a build
 error or a crash without a test line is no kill, and the row is reported as
 an error. A row that its test does not fail must be
 proved equivalent by ``make mutants-eqy`` or carry a written waiver, and at
-most two rows are waived. Each proved row has an eqy configuration in
-``dv/mutants/eqy/``, or a Yosys equivalence script there when eqy's
-partitions of the module take too long. M09's script gives every signal of
-gal_crc_path that keeps its name an equivalence cell and proves them
-together by induction over five cycles. The step that M09 adds reads
+most two rows are waived. Each proved row has a Yosys equivalence script in
+``dv/mutants/eqy/``, or an eqy configuration there where the proof needs
+eqy's own matching. A script gives every signal of the mutated module that
+keeps its name an equivalence cell and proves them together by induction over
+five cycles, in one process, where eqy would prove some 12,000 partitions of
+gal_sort one process each. M13 keeps eqy, because its proof starts from the
+state after one reset cycle and leaves four signals unmatched. The step that M09 adds reads
 ``winner`` and ``slot_q`` one slot past their end. Such a read returns x, so
 the step's if statement never runs in simulation, and the proof shows the
 two versions equivalent as Yosys reads them. A row leaves the table only when it does not build or its line is
@@ -257,74 +259,72 @@ The verdicts of the equivalence proofs are read once
 ``mutants-eqy`` has ended, which ``.ci/run`` marks with the file named in
 ``MUTANT_EQY_DONE``.
 
-The figures below were measured on two cores (``taskset -c``) of a six-core
-machine that other jobs were loading, with an empty private ccache unless a
-warm one is named, so the processor times compare better than the wall times.
+The figures below are processor times (user and system, from
+``/usr/bin/time``) of single steps with an empty ccache in ``build/ccache``.
+The six cores they ran on carried a load of about 40 from other jobs, so their
+wall times say little and are left out. A unit testbench is built with
+``--binary``, so its figure holds verilation and compilation together.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Command
-     - Before
-     - After
-   * - verilating the top-level testbench
-     - ``make build/tb/obj/Vgal_tb``
-     - 880 s processor, 2,126 s wall
-     - 127 s processor, 431 s wall
-   * - building the top-level testbench
-     - ``make build/tb/obj/Vgal_tb``
-     - 1,445 s processor, 3,695 s wall
-     - 675 s processor, 2,471 s wall
-   * - the 54 top-level tests, two at a time
-     - the runs of ``make JOBS=2 test-top``
-     - 477 s processor, 1,608 s wall
-     - 416 s processor, 1,017 s wall
-   * - the engine tests without coverage
-     - ``make COV=0 test-engine``
-     - 46 s processor, 134 s wall
-     - 41 s processor, 56 s wall
-   * - an engine mutant row after another engine row
-     - ``COV=0 MUTANT_JOBS=2 dv/mutants/run.py M22 M24 M30``
-     - 406 s processor (M22, first)
-     - 247 s processor (M24, second)
+     - Processor time
+   * - gal_crc testbench build, and its target
+     - ``make test-crc``
+     - 72 s, 154 s
+   * - gal_enc testbench builds (stand-in, shipped gal_cons), and the target
+     - ``make test-enc``
+     - 69 s and 59 s, 189 s
+   * - gal_dma testbench build, and its target
+     - ``make test-dma``
+     - 100 s, 128 s
+   * - RAM wrapper testbenches, and their target
+     - ``make test-dma-ram``
+     - 6 s each, 12 s
+   * - gal_cons testbench build, and its target
+     - ``make test-cons``
+     - 80 s, 84 s
+   * - gal_host, gal_sort, gal_srch and gal_rrec targets with their builds
+     - ``make test-host``, ``test-sort``, ``test-srch``, ``test-rrec``
+     - 93 s, 103 s, 72 s, 194 s
+   * - C model checks
+     - ``make model-test``
+     - 84 s
+   * - the three gal_dma mutant rows
+     - ``make mutants MUTANT_ROWS="M01 M02 M03" JOBS=2``
+     - 17 s to 29 s a row, 64 s in all
+   * - the eight gal_crc and gal_cons rows, M09's proof included
+     - ``make mutants MUTANT_ROWS="crc cons" JOBS=2``
+     - 13 s to 38 s a killed row, 64 s for M09
 
-The top-level runs were started as ``make test-top`` starts them, without its
-two Python checks. Building the engine testbench without coverage
-(``make COV=0 build/engine/obj/Vgal_engine_tb``) took 454 and 485 s of
-processor time in two builds. Its 195 generated files are compiled in four
-groups, and the row M19 changed one of these files, so its copy recompiled
-one group and took 155 s of processor time after an unchanged build. At
-``-O0`` the engine testbench builds in 301 s but its tests take 385 s instead
-of 41 s, so it keeps the default optimization.
+The unit targets together take about 1,100 s. The test stage of the last full
+run of ``.ci/run`` on eight cores before these changes took 7,950 s, so about
+6,800 s of it went to the top-level testbench (its build and its 54 tests) and
+the engine testbench. Neither was measured here, because their processes were
+held for most of the measurement. An earlier measurement on two cores gave
+127 s to verilate the top-level testbench, 675 s to compile it, 416 s for its
+tests and about 470 s to build the engine testbench, which leaves most of that
+figure unexplained.
 
-Before these changes two full runs of ``.ci/run`` were made side by side on
-one 8-core machine, each with an empty HOME and a cold build folder, with
-the mutant rows after the test stage. On six cores it took 52 minutes: test
-1,839 s (5,117 s user), formal 1,700 s beside it, and mutants 1,289 s
-(4,433 s user) after it. On two cores (``taskset -c 0,1``) it took 68
-minutes: test 2,162 s (4,746 s user), formal 1,800 s and mutants-eqy 945 s
-beside it, and mutants 1,905 s (3,383 s user). That run reports more user
-time than two cores can give in its wall time, so some of its processes ran
-on other cores, and the figure understates a run held to two cores. Neither
-machine was idle.
+A mutant row used to rebuild its unit testbench without coverage and run the
+unit's whole test, so the first row of each test compiled from nothing. A row
+now builds the copy with coverage, as ``make test`` does, so ccache serves it
+the objects of the test stage, and it runs only the runs whose coverage data
+shows its line executed. The gal_dma rows, for example, stopped after 1 to 7 of
+the 24 to 45 runs that executed their lines. In the last full run of
+``.ci/run`` on eight cores before these changes, ``make mutants`` took 3,900 s
+of processor time and ``make mutants-eqy`` 1,740 s.
 
-After the changes above, one full run was made on four cores of a six-core
-machine (``taskset -c 0-3``, ``JOBS=4``, empty HOME, cold build folder),
-with a synthesis and, for its first quarter hour, a layout run on the other
-two cores. It passed in 2,151 s. Its stages took, in wall and user time:
-test 1,910 s and 6,364 s, formal 2,149 s and 656 s, mutants 1,775 s and
-3,036 s, mutants-eqy 1,435 s and 1,344 s, elab 1,077 s and 149 s, lint 511 s
-and 62 s, and coverage 2 s. The proofs then ran one after another, so formal
-was the longest chain. ``make formal`` can run them side by side
-(``FORMAL_JOBS``, which defaults to ``JOBS``), each through
-``dv/formal/prove.sh``, and a proof that leaves no result line fails.
-``make formal JOBS=4`` alone on the same four cores took 267 s with the same
-verdicts. A second full run, on all six cores with the proofs side by side,
-took 1,379 s and failed only in formal: gal_sort's rule proof and the
-gal_dma_rd release and data proofs ran out of their 600 s wall-clock bounds
-while the test stage held the cores (the rule proof takes 78 s alone). Its
-test stage passed in 1,372 s. ``.ci/run`` now sets ``FORMAL_JOBS=1``, as in
-the passing run, and those three bounds are 1,500 s. No full run has been
-made of that change, and none on two cores since the mutant rows were moved
-beside the test stage.
+eqy split gal_sort into 12,456 partitions for M05 and M06 and proved each in a
+process of its own. After 683 s of processor time it had proved 3,101 of them
+for M05, when it was stopped. The Yosys scripts that replace these
+configurations prove M05 in 50 s, M06 in 47 s, M15 in 7 s and M42 in 30 s. The
+same scripts applied to the killed rows M04 (gal_sort) and M43 (gal_enc_out)
+leave equivalence cells unproven, so they can fail.
+
+The proofs are bounded by processor time instead of wall-clock time. In a run
+of ``make formal FORMAL_JOBS=2`` on the loaded cores, the gal_dma_rd release
+proof took 1,155 s of wall time for 80 s of processor time, close to its
+former wall-clock bound of 1,500 s. Its bound no longer depends on the load.
