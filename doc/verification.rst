@@ -175,10 +175,11 @@ about half in control logic. These are deliberate test bugs. ``make
 mutants`` applies each row to a copy of the tree, builds the row's unit
 testbench there, and runs only the runs of the row's test whose coverage data
 in ``build/cov/data`` shows the row's line executed, the run that executed it
-most often first, until the first failing test line. A row whose line has no
-coverage point (a continuous assignment, for example), or whose test left no
-data, runs its whole test. A row whose line no run executed survives without
-a run. A failure that comes from the ``timeout`` of a unit target, a build
+most often first, until the first failing test line. A row runs its whole
+test when its line has no coverage point (a continuous assignment, for
+example), when no run executed the line or when its test left no data. A line
+that no run executes can still change the design, as M36 does in a function
+that Verilator evaluates for a constant table. A failure that comes from the ``timeout`` of a unit target, a build
 error or a crash without a test line is no kill, and the row is reported as
 an error. A row that its test does not fail must be
 proved equivalent by ``make mutants-eqy`` or carry a written waiver, and at
@@ -295,9 +296,15 @@ wall times say little and are left out. A unit testbench is built with
    * - the three gal_dma mutant rows
      - ``make mutants MUTANT_ROWS="M01 M02 M03" JOBS=2``
      - 17 s to 29 s a row, 64 s in all
-   * - the eight gal_crc and gal_cons rows, M09's proof included
+   * - the eight gal_crc and gal_cons rows
      - ``make mutants MUTANT_ROWS="crc cons" JOBS=2``
-     - 13 s to 38 s a killed row, 64 s for M09
+     - 13 s to 38 s a killed row, 64 s for M09, 203 s in all
+   * - the gal_sort, gal_srch, gal_host, gal_enc and gal_rrec rows but M36
+     - ``make mutants MUTANT_ROWS="sort srch host enc rrec" JOBS=2``
+     - 17 s to 174 s a row, 980 s in all
+   * - M36, whose line only a constant function runs
+     - ``make mutants MUTANT_ROWS=M36 JOBS=2``
+     - 132 s
 
 The unit targets together take about 1,100 s. The test stage of the last full
 run of ``.ci/run`` on eight cores before these changes took 7,950 s, so about
@@ -327,4 +334,16 @@ leave equivalence cells unproven, so they can fail.
 The proofs are bounded by processor time instead of wall-clock time. In a run
 of ``make formal FORMAL_JOBS=2`` on the loaded cores, the gal_dma_rd release
 proof took 1,155 s of wall time for 80 s of processor time, close to its
-former wall-clock bound of 1,500 s. Its bound no longer depends on the load.
+former wall-clock bound of 1,500 s, and gal_srch's write proof took 1,325 s of
+wall time for 100 s. Their bounds no longer depend on the load. The proofs
+took these processor times: 9 s to 87 s for the gal_dma_rd tasks (206 s in
+all), 10 s to 29 s for the gal_host tasks (64 s), 6 s to 147 s for the
+gal_srch tasks (425 s), and 104 s for gal_sort's rule proof. The two listed
+gal_sort failures spend their 120 s bound in each of their processes, 131 s
+and 145 s in all.
+
+The rows of the engine test (gal_tree and gal_node) were not run in this
+measurement, because the engine testbench build was held with the top-level
+one. Rows on continuous assignments (M07, M08, M14, M25, M33 and M42) run their
+whole test, and the gal_rrec rows are the dearest because the gal_rrec
+testbench is compiled with optimization.

@@ -87,7 +87,9 @@ def span(text):
 
 
 # the runs whose coverage shows the row's line executed, most executions first. None when the
-# line has no coverage point or the test stage left no data, and then the whole test runs
+# line has no coverage point, no run executed it or the test stage left no data, and then the
+# whole test runs. a line that no run executes can still count, for example in a function that
+# Verilator evaluates for a constant table
 def covering_runs(row):
     if row[8] not in RUNS:
         return None
@@ -119,7 +121,7 @@ def covering_runs(row):
                 count += int(point.group(2))
         if count:
             runs.append((count, data.stem, variables(*match.groups())))
-    if not found:
+    if not found or not runs:
         return None
     return [(stem, settings) for _, stem, settings in sorted(runs, key=lambda r: (-r[0], r[1]))]
 
@@ -172,12 +174,6 @@ def run_row(row):
     ident, test, waiver = row[0], row[8], row[9]
     start = time.monotonic()
     runs = covering_runs(row)
-    if runs == []:
-        outcome = "waived survivor" if waiver else "SURVIVED (no test run executes its line)"
-        if proved_equivalent(row):
-            outcome = "survived, waived as equivalent"
-        return row, outcome, (0, 0), "no run"
-
     copy = WORK / ident
     if copy.exists():
         shutil.rmtree(copy)
