@@ -1,4 +1,4 @@
-# read after the generated makefile of the top-level testbench model
+# read after the generated makefile of the top-level and engine testbench models
 
 # design code
 OPT_FAST := -O1

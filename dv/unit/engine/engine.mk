@@ -1,7 +1,8 @@
 ENGINE_BUILD := $(BUILD)/engine
 ENGINE_TESTS := directed random noisy clean zero ties roots cover abort abort_fg reset bench abandon noise
 ENGINE_SEEDS := 1 2
-ENGINE_VFLAGS := --binary --timing --assert -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style \
+ENGINE_VFLAGS := --binary --timing --assert -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 \
+  --output-groups 0 -MAKEFLAGS "-f $(CURDIR)/dv/tb/tb_cxx.mk" -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_engine_tb \
   -Idv/model -CFLAGS -I$(abspath dv/model)
 ENGINE_C := dv/model/gal_model.c dv/model/gal_model_dpi.c dv/unit/engine/gal_engine_tb_dpi.c
@@ -13,7 +14,7 @@ ENGINE_SOURCES := rtl/gal_pkg.sv -F rtl/common/common.f -F rtl/sort/sort.f -F rt
 ENGINE_DEPS := rtl/gal_pkg.sv rtl/tree/tree.f rtl/node/node.f rtl/crc/crc.f rtl/common/common.f \
   $(wildcard rtl/tree/*.sv rtl/node/*.sv rtl/sort/*.sv rtl/crc/*.sv rtl/common/*.sv) \
   $(wildcard dv/unit/engine/*) $(ENGINE_CHK) \
-  $(wildcard dv/model/*.c dv/model/*.h dv/model/*.svh)
+  $(wildcard dv/model/*.c dv/model/*.h dv/model/*.svh) dv/tb/tb_cxx.mk
 
 .PHONY: test-engine
 
