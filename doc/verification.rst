@@ -238,7 +238,8 @@ unit testbench build takes at most two jobs. The longest step is the build of
 the top-level testbench, which every top-level target shares. Its test code
 is one process of about 270,000 lines of generated C++, because Verilator
 inlines every task into it, so the files holding testbench processes are
-compiled without optimization (``dv/tb/tb_cxx.mk``). Verilator's gate pass
+compiled without optimization (``dv/tb/tb_cxx.mk``). The engine testbench is compiled
+one generated file at a time with the same flags. Verilator's gate pass
 took 1,950 s of a 2,126 s verilation of this testbench, so it is turned off
 (``-fno-gate``). Built both ways, the testbench gave the same result line and
 the same coverage counts in every top-level test. The top-level tests run side
@@ -307,13 +308,88 @@ wall times say little and are left out. A unit testbench is built with
      - 132 s
 
 The unit targets together take about 1,100 s. The test stage of the last full
-run of ``.ci/run`` on eight cores before these changes took 7,950 s, so about
-6,800 s of it went to the top-level testbench (its build and its 54 tests) and
-the engine testbench. Neither was measured here, because their processes were
-held for most of the measurement. An earlier measurement on two cores gave
-127 s to verilate the top-level testbench, 675 s to compile it, 416 s for its
-tests and about 470 s to build the engine testbench, which leaves most of that
-figure unexplained.
+run of ``.ci/run`` on eight cores before these changes took 7,950 s (7,250 s
+user and 696 s system). The table below gives the top-level and engine
+testbenches step by step, measured on four of six loaded cores with an empty
+ccache. The top-level testbench was verilated alone, its test process file
+(``Vgal_tb___024root__1.cpp``) was compiled alone and its other files with
+``make -j 4``. The top-level tests and the engine runs were started as ``make
+test-top`` and ``make test-engine`` start them, three and two at a time. Every
+step ran under ``/usr/bin/time``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Command
+     - User time
+     - System time
+   * - verilating the top-level testbench
+     - ``make build/tb/obj/Vgal_tb``
+     - 143 s
+     - 29 s
+   * - compiling its test process file (4.6 GB peak)
+     - ``make build/tb/obj/Vgal_tb``
+     - 179 s
+     - 267 s
+   * - compiling its other files and linking
+     - ``make build/tb/obj/Vgal_tb``
+     - 313 s
+     - 39 s
+   * - the 54 top-level tests
+     - the runs of ``make test-top``
+     - 293 s
+     - 1 s
+   * - building the engine testbench in four groups at ``-Os``
+     - ``make build/engine/obj/Vgal_engine_tb``
+     - 450 s
+     - 545 s
+   * - its 28 runs
+     - the runs of ``make test-engine``
+     - 50 s
+     - 0 s
+   * - building the engine testbench one file at a time, testbench and
+       checker files out of line coverage
+     - ``make build/engine/obj/Vgal_engine_tb``
+     - 364 s
+     - 32 s
+   * - its 28 runs
+     - the runs of ``make test-engine``
+     - 105 s
+     - 0 s
+
+The engine testbench is now compiled one generated file at a time with
+``dv/tb/tb_cxx.mk``, so its test process is built at ``-O0`` and the design
+at ``-O1``. Its build took 86 s less user time and its runs 55 s more, with the
+same result lines. That build also left testbench and checker files out of
+line coverage, so the two effects are not separated, and the build of this
+change alone was not measured. A mutant row of gal_tree or gal_node now
+recompiles only the files its line changes instead of one of four groups,
+which was not measured either.
+
+The system times follow the memory left on the machine more than the build.
+While other jobs held the memory, the kernel reclaimed pages at the
+compiler's allocations (some 5.7 million allocation stalls in
+``/proc/vmstat``), so the test process file took 267 s of system time in this
+measurement and 9 s in a later one with memory free. The system time of a run
+falls with the peak memory of its compiles, not with its process count.
+
+Testbench and checker code was also tried out of line coverage
+(``coverage_off`` in a Verilator control file). No report reads those points,
+and the top-level test process carries 2,722 points of ``dv/tb`` and 564 of
+``dv/chk`` at every inlined call, some 63,000 counter updates in a 40 MB
+file. Without them the file was 36 MB and compiled in 171 s instead of 179 s
+with a peak of 3.9 GB instead of 4.6 GB, and the RTL points were the same.
+The tests drew different random stimulus from the same seed in that build,
+however, and gal_enc lost 3 lines and 1 branch arm in the data of the
+top-level and engine runs, so the change was left out.
+
+The tests themselves are not where the processor time goes. The longest
+top-level tests are ``decode_full_clean`` (24 s), ``search_random`` (23 s),
+``decode_full_ties`` (20 s) and ``decode_class_cover`` (18 s), and every
+other test takes 13 s or less, so shortening their random counts can save
+tens of seconds at most. The steps in this table and the unit targets add up
+to about 2,500 s, well short of the 7,250 s of user time of the full run.
 
 A mutant row used to rebuild its unit testbench without coverage and run the
 unit's whole test, so the first row of each test compiled from nothing. A row
