@@ -348,22 +348,20 @@ step ran under ``/usr/bin/time``.
      - the runs of ``make test-engine``
      - 50 s
      - 0 s
-   * - building the engine testbench one file at a time, testbench and
-       checker files out of line coverage
+   * - building the engine testbench one file at a time
      - ``make build/engine/obj/Vgal_engine_tb``
-     - 364 s
-     - 32 s
+     - 406 s
+     - 43 s
    * - its 28 runs
      - the runs of ``make test-engine``
-     - 105 s
+     - 73 s
      - 0 s
 
 The engine testbench is now compiled one generated file at a time with
 ``dv/tb/tb_cxx.mk``, so its test process is built at ``-O0`` and the design
-at ``-O1``. Its build took 86 s less user time and its runs 55 s more, with the
-same result lines. That build also left testbench and checker files out of
-line coverage, so the two effects are not separated, and the build of this
-change alone was not measured. A mutant row of gal_tree or gal_node now
+at ``-O1``. Its build took 44 s less user time and its runs 23 s more, and its
+peak memory fell from 1.3 GB to 1.0 GB. The 28 runs gave the same result lines
+and the same count at every coverage point. A mutant row of gal_tree or gal_node now
 recompiles only the files its line changes instead of one of four groups,
 which was not measured either.
 
