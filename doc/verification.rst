@@ -361,9 +361,9 @@ The engine testbench is now compiled one generated file at a time with
 ``dv/tb/tb_cxx.mk``, so its test process is built at ``-O0`` and the design
 at ``-O1``. Its build took 44 s less user time and its runs 23 s more, and its
 peak memory fell from 1.3 GB to 1.0 GB. The 28 runs gave the same result lines
-and the same count at every coverage point. A mutant row of gal_tree or gal_node now
-recompiles only the files its line changes instead of one of four groups,
-which was not measured either.
+and the same count at every coverage point. A mutant row of gal_tree or
+gal_node now recompiles only the files its line changes instead of one of
+four groups, which was not measured.
 
 The system times follow the memory left on the machine more than the build.
 While other jobs held the memory, the kernel reclaimed pages at the
