@@ -65,6 +65,7 @@ module gal_dma_wr
   logic           [DmaWrClients-1:0]                       rsp_push_err;
   logic           [DmaWrClients-1:0][     TrackCountW-1:0] rsp_count;
   logic           [DmaWrClients-1:0]                       unused_rsp_push_ready;
+  logic           [DmaWrClients-1:0]                       rsp_head_err;
   logic           [DmaWrClients-1:0][DmaWrBurstCountW-1:0] b_count_q;
   logic           [DmaWrClients-1:0]                       b_err_q;
   logic                                                    b_fire;
@@ -146,9 +147,12 @@ module gal_dma_wr
         .push_data (rsp_push_err[client]),
         .pop_valid (rsp_valid[client]),
         .pop_ready (rsp_ready[client]),
-        .pop_data  (rsp_err[client]),
+        .pop_data  (rsp_head_err[client]),
         .count     (rsp_count[client])
     );
+
+    // the FIFO's entries have no reset, so the error is held at 0 while no response waits
+    assign rsp_err[client] = rsp_valid[client] && rsp_head_err[client];
   end
 
   // address channel
@@ -258,7 +262,8 @@ module gal_dma_wr
 
   assign m_axi_wdata = w_out.data;
   assign m_axi_wstrb = w_out.strb;
-  assign m_axi_wlast = w_out.last;
+  // the slice's data has no reset, so last is held at 0 while no beat is offered
+  assign m_axi_wlast = m_axi_wvalid && w_out.last;
 
   // write responses, in order per id
   assign m_axi_bready = run;
