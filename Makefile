@@ -46,7 +46,7 @@ QUICK_BUILDS := $(DMA_BUILD)/obj/Vgal_dma_tb $(DMA_BUILD)/ram_array/Vgal_ram_tb 
   $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb
 $(QUICK_BUILDS): export OPT := $(QUICK_OPT)
 
-.PHONY: all lint lint-verilator lint-slang elab test synth pnr pnr-route pnr-report
+.PHONY: all lint lint-verilator lint-slang elab test synth synth-top pnr pnr-route pnr-report
 
 all: lint test elab
 
@@ -116,9 +116,60 @@ SYNTH_FLOW = $(MAKE) -C $(SYNTH_WORK) -f $(FLOW_HOME)/Makefile \
   UNIT_F=$(abspath $(SYNTH_F)) SYNTH_HIERARCHICAL=1 \
   WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(NUM_CORES)
 
+SYNTH_RTL = rtl/gal_pkg.sv rtl/common \
+  $(if $(filter $(TOP),$(SYNTH_TOP)),rtl,rtl/$(patsubst gal_%,%,$(SYNTH_TOP)))
+
 synth:
 	@mkdir -p $(SYNTH_WORK)
+	@echo "$$(git log -1 --format=%h -- $(SYNTH_RTL))$$(git diff --quiet HEAD -- $(SYNTH_RTL) \
+	  || echo ' with uncommitted changes')" > $(SYNTH_WORK)/rtl_commit
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=timing \
 	  OPENROAD_HIERARCHICAL=1 > $(SYNTH_WORK)/timing.txt
 	@grep -A3 '^worst setup slack' $(SYNTH_WORK)/timing.txt
+
+# whole-design timing from the unit netlists: make synth-top [SYNTH_KEEP=<modules>]
+SYNTH_UNITS := gal_host gal_dma gal_srch gal_rrec gal_cons gal_tree gal_node gal_sort gal_crc gal_enc
+STA ?= sta
+
+# a unit in SYNTH_KEEP is timed from the netlist it has, even if its sources are newer
+SYNTH_KEEP ?=
+
+unit_netlist = $(abspath $(BUILD)/synth/$(1))/results/asap7/$(1)/base/1_2_yosys.v
+unit_sources = rtl/gal_pkg.sv $(shell syn/files.sh rtl/common/common.f) \
+  $(shell syn/files.sh rtl/$(patsubst gal_%,%,$(1))/$(patsubst gal_%,%,$(1)).f)
+
+define unit_synth_rule
+$(call unit_netlist,$(1)): $(if $(filter $(1),$(SYNTH_KEEP)),,$(call unit_sources,$(1)))
+	$$(MAKE) --no-print-directory synth SYNTH_TOP=$(1)
+endef
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call unit_synth_rule,$(unit))))
+
+# gal_top's own cells, with the units as black boxes. it is flattened, because the flow's
+# hierarchy pass refuses a black box that has no cost
+SHELL_WORK = $(abspath $(BUILD)/synth-top/$(TOP))
+SHELL_SYNTH = $(SHELL_WORK)/results/asap7/$(TOP)/base/1_2_yosys.v
+SHELL_NETLIST = $(SHELL_WORK)/$(TOP).v
+SYNTH_NETLISTS = $(foreach unit,$(SYNTH_UNITS),$(call unit_netlist,$(unit))) $(SHELL_NETLIST)
+
+# the black boxes carry every parameter of their modules, which OpenSTA cannot read. gal_top
+# overrides none of them, so they are dropped
+$(SHELL_NETLIST): rtl/top/gal_top.sv rtl/common/gal_rst_sync.sv rtl/gal_pkg.sv
+	@mkdir -p $(SHELL_WORK)
+	@echo "$$(git log -1 --format=%h -- $^)$$(git diff --quiet HEAD -- $^ \
+	  || echo ' with uncommitted changes')" > $(SHELL_WORK)/rtl_commit
+	$(MAKE) -C $(SHELL_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  DESIGN_NAME=$(TOP) UNIT_F=$(abspath $(RTL_F)) SYNTH_BLACKBOXES="$(SYNTH_UNITS)" \
+	  SYNTH_HIERARCHICAL=0 WORK_HOME=$(SHELL_WORK) NUM_CORES=$(NUM_CORES) $(SHELL_SYNTH)
+	perl -0pe 's/^(  gal_\w+) #\(\n.*?^  \) (u_\w+ \()$$/$$1 $$2/gms' $(SHELL_SYNTH) > $@
+
+.NOTPARALLEL: synth-top
+
+synth-top: $(SYNTH_NETLISTS)
+	$(eval TOP_LIBS := $(shell $(MAKE) -s --no-print-directory -C $(SHELL_WORK) \
+	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(TOP) \
+	  WORK_HOME=$(SHELL_WORK) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'))
+	TOP_NETLISTS="$^" TOP_LIBS="$(TOP_LIBS)" TOP_SDC=$(abspath syn/constraint.sdc) \
+	  /usr/bin/time -f 'sta peak %M KB, %e s' $(STA) -no_init -no_splash -exit syn/top_timing.tcl \
+	  > $(BUILD)/synth-top/timing.txt 2>&1 || { tail -20 $(BUILD)/synth-top/timing.txt; exit 1; }
+	python3 syn/top_report.py $(BUILD)/synth-top/timing.txt $(SYNTH_UNITS) --build $(BUILD)
