@@ -1,10 +1,15 @@
 GATE_BUILD := $(BUILD)/gate
 
-# the final netlist of the unit's layout, else the netlist of its layout's or its own synthesis
-GATE_NETLIST ?= $(firstword $(wildcard \
+# the final netlist of the unit's layout, else the netlist of its layout's or its own synthesis.
+# gal_top is run on the unit netlists and its own netlist from make synth-top
+GATE_NETLIST ?= $(if $(filter $(TOP),$(UNIT)),$(SYNTH_NETLISTS),$(firstword $(wildcard \
   $(PNR_WORK)/results/asap7/$(UNIT)/base/6_final.v \
   $(PNR_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v \
-  $(abspath $(BUILD)/synth/$(UNIT))/results/asap7/$(UNIT)/base/1_2_yosys.v))
+  $(abspath $(BUILD)/synth/$(UNIT))/results/asap7/$(UNIT)/base/1_2_yosys.v)))
+
+# seconds and GiB of address space for each of iverilog and vvp, 0 for no memory limit
+GATE_TIMEOUT ?= 1800
+GATE_MEMORY ?= 0
 
 .PHONY: gate-reset
 
@@ -12,4 +17,39 @@ gate-reset:
 	@test -n "$(GATE_NETLIST)" || { echo "TEST gate_reset_$(UNIT) FAIL" \
 	  "(no netlist of $(UNIT) in build/pnr or build/synth)"; exit 1; }
 	python3 dv/gate/gate_reset.py --unit $(UNIT) --netlist $(abspath $(GATE_NETLIST)) \
-	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --out $(abspath $(GATE_BUILD)/$(UNIT))
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --out $(abspath $(GATE_BUILD)/$(UNIT)) \
+	  --timeout $(GATE_TIMEOUT) --memory $(GATE_MEMORY)
+
+# one top-level test on the whole-design netlist from make synth-top, in Verilator
+GATE_DECODE := $(GATE_BUILD)/decode
+GATE_TEST ?= decode_latency
+GATE_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
+  asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GATE_LIMIT = $(if $(filter-out 0,$(GATE_MEMORY)),ulimit -v $$(( $(GATE_MEMORY) * 1048576 )) &&)
+GATE_TIME = /usr/bin/time -f '%C: %e s, peak %M KB'
+
+.PHONY: gate-decode
+
+gate-decode: $(TB_CASE_FILES) $(TB_DIR)/gal_model.so
+	@mkdir -p $(GATE_DECODE)
+	python3 dv/gate/gate_top.py --rtl rtl/top/gal_top.sv --netlist $(SHELL_NETLIST) \
+	  --testbench $(TB_SRC) $(wildcard dv/tb/*.svh) --out $(abspath $(GATE_DECODE))
+	$(GATE_LIMIT) $(GATE_TIME) $(VERILATOR) --cc --exe --main --timing -fno-gate -j $(TB_JOBS) \
+	  --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 --x-initial unique \
+	  --x-assign unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --top-module gal_tb \
+	  -Mdir $(GATE_DECODE)/obj -o Vgal_tb -Idv/tb -Idv/model -CFLAGS "-I$(CURDIR)/dv/model" \
+	  $(GATE_CELLS) rtl/gal_pkg.sv -F rtl/common/macros/macros.f \
+	  $(filter-out $(SHELL_NETLIST),$(SYNTH_NETLISTS)) $(addprefix $(GATE_DECODE)/, \
+	  gal_top_netlist.v gal_top.sv gal_tb_cover.sv) $(filter-out %/gal_tb_cover.sv,$(TB_SRC)) \
+	  $(addprefix $(CURDIR)/,$(TB_C)) > $(GATE_DECODE)/build.txt 2>&1 \
+	  || { tail -20 $(GATE_DECODE)/build.txt; exit 1; }
+	$(GATE_LIMIT) $(GATE_TIME) $(MAKE) --no-print-directory -C $(GATE_DECODE)/obj -j $(TB_JOBS) \
+	  -f Vgal_tb.mk -f $(CURDIR)/dv/tb/tb_cxx.mk >> $(GATE_DECODE)/build.txt 2>&1 \
+	  || { tail -20 $(GATE_DECODE)/build.txt; exit 1; }
+	$(GATE_LIMIT) $(GATE_TIME) $(GATE_DECODE)/obj/Vgal_tb +TEST=$(GATE_TEST) +SEED=$(TB_SEED) \
+	  +verilator+seed+$(TB_SEED) $(TB_RUN) > $(GATE_DECODE)/run.txt 2>&1 || true
+	@tail -3 $(GATE_DECODE)/run.txt
+	@grep -q "^TEST $(GATE_TEST) PASS" $(GATE_DECODE)/run.txt \
+	  && echo "TEST gate_$(GATE_TEST) PASS" || { echo "TEST gate_$(GATE_TEST) FAIL"; exit 1; }

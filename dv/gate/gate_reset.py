@@ -4,8 +4,10 @@
 import argparse
 import os
 import re
+import resource
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 CELL_MODELS = (
@@ -28,26 +30,30 @@ class GateError(Exception):
     pass
 
 
-def read_ports(netlist, unit):
-    lines = netlist.read_text(errors="replace").splitlines()
+def read_ports(netlists, unit):
     header = re.compile(r"^\s*module\s+" + re.escape(unit) + r"\s*\(")
-    start = next((i for i, line in enumerate(lines) if header.match(line)), None)
-    if start is None:
-        raise GateError(f"{netlist}: no module {unit}")
-    ports = []
-    for line in lines[start + 1:]:
-        if line.strip().startswith("endmodule"):
-            break
-        match = PORT_DECL.match(line)
-        if not match:
-            continue
-        direction, msb, lsb, names = match.groups()
-        width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
-        for name in names.split(","):
-            ports.append((direction, name.strip(), width))
-    if not ports:
-        raise GateError(f"{netlist}: module {unit} has no port declarations")
-    return ports
+    for netlist in netlists:
+        ports = []
+        inside = False
+        with open(netlist, errors="replace") as text:
+            for line in text:
+                if not inside:
+                    inside = bool(header.match(line))
+                    continue
+                if line.strip().startswith("endmodule"):
+                    break
+                match = PORT_DECL.match(line)
+                if not match:
+                    continue
+                direction, msb, lsb, names = match.groups()
+                width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
+                for name in names.split(","):
+                    ports.append((direction, name.strip(), width))
+        if inside:
+            if not ports:
+                raise GateError(f"{netlist}: module {unit} has no port declarations")
+            return ports
+    raise GateError(f"no module {unit} in {' '.join(str(netlist) for netlist in netlists)}")
 
 
 def is_control(name, width):
@@ -122,29 +128,44 @@ def write_testbench(path, unit, ports, reset_cycles, check_cycles):
     return control
 
 
-def run(command, log):
+def run(command, log, timeout, memory_gb):
+    def limit():
+        if memory_gb:
+            size = int(memory_gb * 2**30)
+            resource.setrlimit(resource.RLIMIT_AS, (size, size))
+
+    start = time.monotonic()
     with open(log, "w") as out:
-        result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=1800)
+        result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=timeout,
+                                preexec_fn=limit)
+    seconds = time.monotonic() - start
     if result.returncode:
         tail = Path(log).read_text(errors="replace").splitlines()[-20:]
-        raise GateError(f"{command[0]} exited {result.returncode}, see {log}\n" + "\n".join(tail))
+        raise GateError(f"{command[0]} exited {result.returncode} after {seconds:.0f} s, "
+                        f"see {log}\n" + "\n".join(tail))
+    return seconds
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
-    parser.add_argument("--netlist", required=True, type=Path)
+    parser.add_argument("--netlist", required=True, type=Path, nargs="+",
+                        help="netlist files, one of them holding the module named by --unit")
     parser.add_argument("--out", required=True, type=Path, help="work folder")
     parser.add_argument("--cells", type=Path,
                         default=Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
                         / "platforms/asap7/verilog/stdcell")
     parser.add_argument("--reset-cycles", type=int, default=4)
     parser.add_argument("--cycles", type=int, default=64, help="cycles checked after reset")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds for each tool")
+    parser.add_argument("--memory", type=float, default=0.0,
+                        help="address-space limit of each tool in GiB, 0 for none")
     args = parser.parse_args()
 
     try:
-        if not args.netlist.is_file():
-            raise GateError(f"missing netlist {args.netlist}")
+        for netlist in args.netlist:
+            if not netlist.is_file():
+                raise GateError(f"missing netlist {netlist}")
         models = [args.cells / name for name in CELL_MODELS]
         if not MACRO_WRAPPERS:
             raise GateError("no macro wrappers in rtl/common/macros")
@@ -158,11 +179,12 @@ def main():
         write_testbench(testbench, args.unit, ports, args.reset_cycles, args.cycles)
 
         image = args.out / "gate.vvp"
-        sources = models + [MACRO_MODELS] + MACRO_WRAPPERS + [args.netlist, testbench]
-        run(["iverilog", "-g2012", "-o", str(image), "-s", "gal_gate_reset_tb"]
-            + [str(source) for source in sources], args.out / "iverilog.txt")
+        sources = models + [MACRO_MODELS] + MACRO_WRAPPERS + args.netlist + [testbench]
+        compile_seconds = run(["iverilog", "-g2012", "-o", str(image), "-s", "gal_gate_reset_tb"]
+                              + [str(source) for source in sources], args.out / "iverilog.txt",
+                              args.timeout, args.memory)
         sim_log = args.out / "vvp.txt"
-        run(["vvp", "-n", str(image)], sim_log)
+        sim_seconds = run(["vvp", "-n", str(image)], sim_log, args.timeout, args.memory)
 
         stuck = {}
         done = None
@@ -185,7 +207,11 @@ def main():
         return 1
 
     cycles, outputs, bits = done
-    print(f"netlist {args.netlist}")
+    peak_gb = resource.getrusage(resource.RUSAGE_CHILDREN).ru_maxrss / 2**20
+    for netlist in args.netlist:
+        print(f"netlist {netlist}")
+    print(f"compile {compile_seconds:.0f} s, simulation {sim_seconds:.0f} s, "
+          f"peak memory {peak_gb:.1f} GB")
     print(f"{outputs} control outputs ({bits} bits) checked for {cycles} cycles after reset, "
           f"{data_x[0]} of {data_x[1]} data output bits not 0 or 1 at the end")
     for name, (cycle, value) in sorted(stuck.items(), key=lambda item: item[1][0]):

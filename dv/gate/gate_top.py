@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Write the gal_top of a gate-level run of the top-level testbench around gal_top's netlist."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+PORT_NAME = re.compile(r"(\w+)\s*,?\s*$")
+TB_REFERENCE = re.compile(r"u_dut\.(\w+)")
+
+
+class GateError(Exception):
+    pass
+
+
+def split_top(rtl):
+    lines = rtl.read_text().splitlines()
+    end = next((i for i, line in enumerate(lines) if line.strip() == ");"), None)
+    if end is None:
+        raise GateError(f"{rtl}: no end of the port list")
+    ports = []
+    for line in lines[:end]:
+        if re.match(r"^\s*(input|output)\b", line):
+            match = PORT_NAME.search(line)
+            if not match:
+                raise GateError(f"{rtl}: unparsed port line: {line}")
+            ports.append(match[1])
+    return lines, end, ports
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--rtl", type=Path, required=True, help="rtl/top/gal_top.sv")
+    parser.add_argument("--netlist", type=Path, required=True, help="gal_top's own netlist")
+    parser.add_argument("--testbench", type=Path, nargs="+", required=True)
+    parser.add_argument("--out", type=Path, required=True)
+    args = parser.parse_args()
+
+    try:
+        lines, end, ports = split_top(args.rtl)
+        names = set()
+        for source in args.testbench:
+            names.update(TB_REFERENCE.findall(source.read_text()))
+        declarations = []
+        for name in sorted(names):
+            pattern = re.compile(r"^\s*\S.*\s" + re.escape(name) + r";\s*$")
+            found = [line for line in lines[end:] if pattern.match(line)]
+            if len(found) != 1:
+                raise GateError(f"{args.rtl}: {len(found)} declarations of {name}")
+            declarations.append(found[0])
+
+        netlist = args.netlist.read_text()
+        renamed, count = re.subn(r"^module gal_top\s*\(", "module gal_top_netlist(", netlist,
+                                 flags=re.MULTILINE)
+        if count != 1:
+            raise GateError(f"{args.netlist}: {count} modules named gal_top")
+    except (GateError, OSError) as error:
+        print(f"gate_top: {error}")
+        return 1
+
+    # the testbench reads these nets of gal_top by name, so they are copied out of the netlist
+    text = lines[:end + 1] + [""] + declarations + [""]
+    text.append("  gal_top_netlist u_netlist (")
+    text.append(",\n".join(f"      .{port}({port})" for port in ports))
+    text.append("  );")
+    text.append("")
+    text += [f"  assign {name} = u_netlist.{name};" for name in sorted(names)]
+    text += ["", "endmodule", ""]
+    cover = ["// cover points name RTL nets, so none are collected on a netlist",
+             "module gal_tb_cover (", "    input logic clk,", "    input logic rst_n", ");",
+             "endmodule", ""]
+
+    args.out.mkdir(parents=True, exist_ok=True)
+    (args.out / "gal_top.sv").write_text("\n".join(text))
+    (args.out / "gal_top_netlist.v").write_text(renamed)
+    (args.out / "gal_tb_cover.sv").write_text("\n".join(cover))
+    print(f"gal_top around its netlist, {len(ports)} ports, {len(names)} nets read by the testbench")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
