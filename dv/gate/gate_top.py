@@ -8,6 +8,8 @@ from pathlib import Path
 
 PORT_NAME = re.compile(r"(\w+)\s*,?\s*$")
 TB_REFERENCE = re.compile(r"u_dut\.(\w+)")
+BIT_WIRE = re.compile(r"^\s*wire \\(\w+)\[(\d+)\] ;", re.MULTILINE)
+VECTOR_WIRE = re.compile(r"^\s*wire (?:\[\d+:\d+\] )?(\w+);", re.MULTILINE)
 
 
 class GateError(Exception):
@@ -55,6 +57,21 @@ def main():
                                  flags=re.MULTILINE)
         if count != 1:
             raise GateError(f"{args.netlist}: {count} modules named gal_top")
+        # the flattened netlist keeps a net either whole or as one escaped name per bit
+        whole = set(VECTOR_WIRE.findall(netlist))
+        bits = {}
+        for name, index in BIT_WIRE.findall(netlist):
+            bits.setdefault(name, set()).add(int(index))
+        sources = {}
+        for name in sorted(names):
+            if name in whole:
+                sources[name] = f"u_netlist.{name}"
+            elif name in bits and bits[name] == set(range(len(bits[name]))):
+                parts = [f"u_netlist.\\{name}[{index}] " for index in
+                         range(len(bits[name]) - 1, -1, -1)]
+                sources[name] = "{" + ", ".join(parts) + "}"
+            else:
+                raise GateError(f"{args.netlist}: no net {name}")
     except (GateError, OSError) as error:
         print(f"gate_top: {error}")
         return 1
@@ -65,7 +82,7 @@ def main():
     text.append(",\n".join(f"      .{port}({port})" for port in ports))
     text.append("  );")
     text.append("")
-    text += [f"  assign {name} = u_netlist.{name};" for name in sorted(names)]
+    text += [f"  assign {name} = {sources[name]};" for name in sorted(names)]
     text += ["", "endmodule", ""]
     cover = ["// cover points name RTL nets, so none are collected on a netlist",
              "module gal_tb_cover (", "    input logic clk,", "    input logic rst_n", ");",
