@@ -218,7 +218,9 @@ A control output is every one-bit output and every output named
 outputs. The check fails when a bit of a control output is X or Z in any
 sampled cycle. Data outputs are counted but not checked.
 
-The netlists below were run with ``GATE_NETLIST`` set to the netlist named.
+``GATE_TIMEOUT`` (seconds, 1,800 unless given) and ``GATE_MEMORY`` (GiB of
+address space, none unless given) limit each of ``iverilog`` and ``vvp``, and
+the script prints the compile and simulation times and the peak memory.
 
 .. list-table::
    :header-rows: 1
@@ -228,31 +230,51 @@ The netlists below were run with ``GATE_NETLIST`` set to the netlist named.
      - Control outputs (bits)
      - Result
    * - gal_dma
-     - final netlist of its layout, and its synthesized netlist
+     - ``make synth SYNTH_TOP=gal_dma``, RTL of c4acb74
      - 26 (26)
-     - fails, as ``m_axi_wlast`` and the three ``*_wr_rsp_err`` outputs are
-       X from the first cycle after reset
+     - passes (compile 5 s, simulation 5 s, 0.3 GB)
    * - gal_host
-     - ``make synth SYNTH_TOP=gal_host``
+     - ``make synth SYNTH_TOP=gal_host``, RTL of a74b32a
      - 17 (23)
-     - passes
+     - passes (compile 20 s, simulation 16 s, 0.4 GB)
+   * - gal_sort
+     - ``make synth SYNTH_TOP=gal_sort``, RTL of a74b32a
+     - 1 (1)
+     - passes (compile 8 s, simulation 7 s, 0.4 GB)
    * - gal_srch
-     - ``make synth SYNTH_TOP=gal_srch``
+     - ``make synth SYNTH_TOP=gal_srch``, an earlier run
      - 17 (17)
      - passes
    * - gal_cons
-     - ``make synth SYNTH_TOP=gal_cons``
+     - ``make synth SYNTH_TOP=gal_cons``, an earlier run
      - 6 (6)
      - passes
-   * - gal_sort
-     - synthesis of its layout run
-     - 1 (1)
-     - passes
 
-The four gal_dma outputs are data of stores without reset. ``m_axi_wlast``
-is the ``last`` bit of the W channel's register slice, and each
-``*_wr_rsp_err`` is the head of a client's response FIFO. Both hold X until
-the first beat or response passes through them. The valid outputs that
-qualify them are 0 after reset, but a receiver that reads ``m_axi_wlast`` or
-an error bit without its valid sees X. The RTL is not changed, so
-``gate-reset UNIT=gal_dma`` fails.
+gal_dma's ``m_axi_wlast`` is the ``last`` bit of the W channel's register
+slice, and each ``*_wr_rsp_err`` is the head of a client's response FIFO.
+Neither store is reset, so both held X until the first beat or response
+passed through them. gal_dma_wr now drives each of these outputs as the AND
+of its valid and the stored bit, so it is 0 after reset and the data stores
+stay without reset. The final netlist of gal_dma's layout is of the RTL
+before this change and still fails. gal_tree, gal_node, gal_rrec, gal_crc
+and gal_enc have not been checked.
+
+Whole design
+------------
+
+``make gate-reset UNIT=gal_top`` runs the same check on the ten unit netlists
+and gal_top's own netlist from ``make synth-top``. ``make gate-decode`` builds
+the top-level testbench in Verilator around the same netlists with the
+platform's RVT cell models and the macro models of ``rtl/common/macros``, and
+runs one test (``GATE_TEST``, ``decode_latency`` unless given), which decodes
+one N = 512, L = 8 frame against the C model. ``dv/gate/gate_top.py`` wraps
+gal_top's netlist in a gal_top that copies out the internal nets the
+testbench reads, rebuilt from their bits where the flattened netlist split
+them, and replaces the testbench's cover module with an empty one, because
+its cover points name RTL nets. The bound checkers of ``dv/chk`` are left
+out for the same reason.
+
+Neither target has been run, because the gal_tree netlist of ``make
+synth-top`` was not finished. How long the 1.8 million cells take to
+compile and simulate in either tool, and how much memory they need, is not
+known.

@@ -9,8 +9,8 @@ clock with a 600 MHz target on the ASAP7 slow corner.
 
 Version 0.9. The release criteria are not met yet: one unit (gal_dma) has a
 routed layout, gal_node misses 600 MHz alone by 32 ps, the whole design has
-not been synthesized, and the noise-only decode time misses its target (see
-the known issues).
+not been timed from its unit netlists, and the noise-only decode time misses
+its target (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -106,7 +106,9 @@ stages still run.
 | `test-top-noise [NOISE_FRAMES=<n>]` | the top-level noise-time test with 200 noise frames per level unless given |
 | `synth [SYNTH_TOP=<module>]` | synthesis and pre-placement timing at the slow corner of the whole design or of one unit, with slack, cells and area per unit and the list-step loop stage by stage |
 | `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, detailed routing onward from a kept global route, and the table row of a finished run |
-| `gate-reset UNIT=<module>` | a unit's synthesized or routed netlist in Icarus from X through reset, failing on any control output that is not 0 or 1 |
+| `synth-top [SYNTH_KEEP=<modules>]` | whole-design timing at the slow corner from the unit netlists and gal_top's own netlist, with the cells and area of every unit |
+| `gate-reset UNIT=<module>` | a unit's synthesized or routed netlist (for gal_top, the netlists of `synth-top`) in Icarus from X through reset, failing on any control output that is not 0 or 1 |
+| `gate-decode [GATE_TEST=<test>]` | one top-level test, `decode_latency` unless given, on the netlists of `synth-top` in Verilator |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
 ccache, Icarus Verilog, the OpenROAD flow, Python 3 with NumPy and py3gpp
@@ -174,32 +176,62 @@ each step.
 | reads in flight on one large gather | 8 | 8 at memory latency 0, 40 and 100 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
 | line and branch coverage per unit | at least 90% | lines 99.5% to 100%, branch arms 97.3% to 100% in every unit, every cover point hit | `coverage` |
 
-### Timing and area of units alone
+### Synthesis
 
 Each unit is synthesized alone by `make synth SYNTH_TOP=<module>` at the slow
 corner with a 1,667 ps clock and the ports of `syn/constraint.sdc` (500 ps of
-every cycle outside the unit at each port). Area is the cell area. The whole
-design has not been synthesized (see the known issues).
+every cycle outside the unit at each port). Area is the cell area, and the
+two largest parts are the instances one level below the unit.
 
-| unit | worst setup slack | worst path | cells | area (um2) | two largest parts |
-|---|---|---|---|---|---|
-| gal_host | +465 ps | write response valid to the 32-bit jobs-done count of gal_host_cpl | 35,167 | 5,249 | gal_host_cpl 1,116 um2, four gal_host_ring of about 400 um2 each |
-| gal_dma | +127 ps | | 27,658 | 4,240 | gal_dma_rd 18,065 cells, gal_dma_wr 3,314 cells |
-| gal_srch | +312 ps | ring abort input through gal_srch_hit to the job hit count | 29,862 | 4,343 | gal_srch_hit 2,135 um2, gal_srch_cand 897 um2 |
-| gal_rrec | +474 ps | root row read address to the first slot register | 67,947 | 9,083 | root buffer flip-flops with their enables, the 16-way read selection |
-| gal_cons | +816 ps | | 65,090 | 10,900 | gal_cons_pi 26,775 cells, gal_cons_rank 24,017 cells |
-| gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) |
-| gal_node | -32 ps | node LLR input through the magnitude, the 32-lane compare and its popcount to `prep_rank` in gal_node_prep | 575,969 | 68,014 | eight gal_node_prep of 3,564 um2, eight gal_node_rep of 2,033 um2 |
-| gal_sort | +379 ps | candidate input to the stage-1 beat counts | 36,836 | 4,535 | stage-1 pairwise compare and counts 2,819 um2, stage-3 compaction 635 um2 |
-| gal_crc | +281 ps | interleaver table input to a gal_crc_col register | 97,190 | 11,787 | gal_crc_path 5,047 um2 (gal_crc_abandon 613 of it), the 8-entry report queue 2,357 um2 |
-| gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells, gal_enc_load 23,184 cells |
+`make synth-top` signs off the whole design from these netlists. It runs
+`make synth` for every unit whose netlist is missing or older than its
+sources, one unit at a time, and synthesizes gal_top's own cells (the reset
+synchronizer) with the ten units as black boxes. OpenSTA then reads all
+eleven netlists with the slow-corner libraries and the macro libraries, links
+them at gal_top and applies `syn/constraint.sdc` at gal_top's ports, so a path
+between two units is timed register to register. `syn/top_report.py` prints
+the worst setup slack, the worst path into and out of every unit, the 20
+worst endpoints with the units they start and end in, the cells and area of
+every unit from its own run, and the RTL commit of every netlist. It exits
+non-zero on a missing netlist or report section, an unparsed line, a linked
+cell count that differs from the units' reports, or a negative slack. A unit
+named in `SYNTH_KEEP` is timed from the netlist it has, and the report then
+says how many of its sources are newer.
 
-The gal_dma and gal_cons figures are from earlier runs. gal_cons has not
-changed since, and gal_dma only in that gal_dma_rd now computes two
-per-channel strobes outside its bookkeeping register block. The modules of
-gal_node's eight paths are synthesized once and instanced eight times
-(`syn/share_paths.tcl`), which takes its synthesis from 68 to about 12
-minutes without changing what is timed. The gal_tree figure is from the
+| unit | worst setup slack alone | worst path | cells | area (um2) | two largest parts | run |
+|---|---|---|---|---|---|---|
+| gal_host | +465 ps | write response valid to the 32-bit jobs-done count of gal_host_cpl | 35,167 | 5,249 | gal_host_cpl 7,752 cells (1,116 um2), gal_host_disp of the decoder 4,935 cells (756 um2) | `synth SYNTH_TOP=gal_host`, RTL of a74b32a |
+| gal_dma | +266 ps | gal_dma_rd's held request through its issue arbiter to a beat address of the gather split | 27,848 | 4,245 | gal_dma_rd 18,100 cells (2,955 um2), gal_dma_wr 4,849 cells (655 um2) | `synth SYNTH_TOP=gal_dma`, RTL of c4acb74 |
+| gal_sort | +379 ps | candidate input to the stage-1 beat counts | 36,836 | 4,535 | one module with no parts below it | `synth SYNTH_TOP=gal_sort`, RTL of a74b32a |
+| gal_srch | +312 ps | ring abort input through gal_srch_hit to the job hit count | 29,862 | 4,343 | gal_srch_hit 2,135 um2, gal_srch_cand 897 um2 | earlier run |
+| gal_rrec | +474 ps | root row read address to the first slot register | 67,947 | 9,083 | root buffer flip-flops with their enables, the 16-way read selection | earlier run |
+| gal_cons | +816 ps | | 65,090 | 10,900 | gal_cons_pi 26,775 cells, gal_cons_rank 24,017 cells | earlier run |
+| gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | earlier run |
+| gal_node | -32 ps | node LLR input through the magnitude, the 32-lane compare and its popcount to `prep_rank` in gal_node_prep | 575,969 | 68,014 | eight gal_node_prep of 3,564 um2, eight gal_node_rep of 2,033 um2 | earlier run |
+| gal_crc | +281 ps | interleaver table input to a gal_crc_col register | 97,190 | 11,787 | gal_crc_path 5,047 um2 (gal_crc_abandon 613 of it), the 8-entry report queue 2,357 um2 | earlier run |
+| gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells, gal_enc_load 23,184 cells | earlier run |
+
+The rows marked as earlier runs are not of the current tree. gal_host,
+gal_dma and gal_sort were synthesized from commit c4acb74, in which gal_dma
+holds `m_axi_wlast` and its write-response errors at 0 while their valid is
+low. gal_top's own netlist holds 5 cells.
+
+`make synth-top` has not completed, so there is no whole-design slack. The
+gal_tree synthesis that it needs ran for more than two hours on a shared
+machine, about 50 minutes of them held stopped while the machine's memory was
+full, and did not finish, and gal_srch, gal_rrec, gal_cons,
+gal_node, gal_crc and gal_enc were not resynthesized. A run of the same
+script on the gal_host, gal_dma and gal_sort netlists with gal_top's netlist,
+the other units left as black boxes, linked 99,856 cells in 62 s and 0.5 GB.
+Its worst path (+266 ps) is the gal_dma path above, and the worst paths
+between units were +654 ps (gal_dma's write-response count to gal_host_cpl's
+jobs-done count) and +418 ps (`m_axi_arready` to gal_dma's gather split).
+At that memory per cell the full 1.8 million cells would take about 6 GB.
+These partial figures are not a sign-off.
+
+The modules of gal_node's eight paths are synthesized once and instanced
+eight times (`syn/share_paths.tcl`), which takes its synthesis from 68 to
+about 12 minutes without changing what is timed. The gal_tree figure is from the
 tree as it stands, with the parent level and row addresses of an f/g step
 registered in gal_tree_exec, and took about an hour with 2.7 GB at most.
 
@@ -283,19 +315,22 @@ and `dv/formal/known_failures.txt`.
   one cycle later. A magnitude compare in ones' complement with the tie rule
   taken from the signs, or a carry-save count, has not been tried. Four
   gal_node runs were made, two of them to the end, so the miss is listed.
-- `make synth` of the whole design has not completed. Earlier runs stopped
-  on the flow's memory-size check (fixed in `syn/config.mk`), on lack of
-  memory at 7.9 GB before technology mapping, and after an hour in Yosys's
-  generic optimization. It has not been run on an idle machine. The
-  per-path module sharing that shortened gal_node's synthesis has not been
-  tried on `gal_top`.
-- The synthesized netlist has not run a top-level test, because there is no
-  whole-design netlist. `make gate-reset` passes on the synthesized netlists
-  of gal_host, gal_srch, gal_cons and gal_sort, and fails on gal_dma, routed
-  and synthesized: `m_axi_wlast` and the three `*_wr_rsp_err` outputs are X
-  after reset, because the W register slice and the write response FIFOs
-  hold data that is not reset, although their valid outputs are 0. It is not
-  part of `make test`.
+- Whole-design timing has not been measured. `make synth-top` needs the
+  netlists of all ten units, and the gal_tree synthesis did not finish (see
+  Synthesis). The monolithic `make synth` of gal_top is not used for
+  sign-off. Earlier runs of it stopped on the flow's memory-size check, on
+  lack of memory at 7.9 GB before technology mapping, and after an hour in
+  Yosys's generic optimization.
+- The whole design has not run at gate level. `make gate-reset UNIT=gal_top`
+  and `make gate-decode` (the DECODE test `decode_latency` in Verilator) take
+  the netlists of `make synth-top`, which are not complete, so neither was
+  run and their compile time, memory and speed on 1.8 million cells are not
+  known. `make gate-reset` passes on the synthesized netlists of gal_host,
+  gal_dma and gal_sort of this tree, and on those of gal_srch and gal_cons
+  from earlier runs. gal_tree, gal_node, gal_rrec, gal_crc and gal_enc have
+  not been checked. The check counts an output as control only if it is one
+  bit wide or named `*_abort`, so a valid or last bit inside a struct port
+  is counted as data. It is not part of `make test`.
 - Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer
   flip-flops with their enable multiplexers (ASAP7 has no enable flip-flop)
   and the two 512-bit read selections, and the project has no clock-gate
