@@ -8,9 +8,8 @@ AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
 Version 0.9. The release criteria are not met yet: one unit (gal_dma) has a
-routed layout, gal_node misses 600 MHz alone by 32 ps, the whole design has
-not been timed from its unit netlists, and the noise-only decode time misses
-its target (see the known issues).
+routed layout, the whole design has not been timed from its unit netlists,
+and the noise-only decode time misses its target (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -202,19 +201,21 @@ says how many of its sources are newer.
 |---|---|---|---|---|---|---|
 | gal_host | +465 ps | write response valid to the 32-bit jobs-done count of gal_host_cpl | 35,167 | 5,249 | gal_host_cpl 7,752 cells (1,116 um2), gal_host_disp of the decoder 4,935 cells (756 um2) | `synth SYNTH_TOP=gal_host`, RTL of a74b32a |
 | gal_dma | +266 ps | gal_dma_rd's held request through its issue arbiter to a beat address of the gather split | 27,848 | 4,245 | gal_dma_rd 18,100 cells (2,955 um2), gal_dma_wr 4,849 cells (655 um2) | `synth SYNTH_TOP=gal_dma`, RTL of c4acb74 |
-| gal_sort | +379 ps | candidate input to the stage-1 beat counts | 36,836 | 4,535 | one module with no parts below it | `synth SYNTH_TOP=gal_sort`, RTL of a74b32a |
+| gal_sort | +379 ps | candidate input to the stage-1 beat counts | 36,836 | 4,535 | one module with no parts below it | `synth SYNTH_TOP=gal_sort`, RTL of a74b32a, before gal_sort_core |
 | gal_srch | +312 ps | ring abort input through gal_srch_hit to the job hit count | 29,862 | 4,343 | gal_srch_hit 2,135 um2, gal_srch_cand 897 um2 | earlier run |
 | gal_rrec | +474 ps | root row read address to the first slot register | 67,947 | 9,083 | root buffer flip-flops with their enables, the 16-way read selection | earlier run |
 | gal_cons | +816 ps | | 65,090 | 10,900 | gal_cons_pi 26,775 cells, gal_cons_rank 24,017 cells | earlier run |
 | gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | earlier run |
-| gal_node | -32 ps | node LLR input through the magnitude, the 32-lane compare and its popcount to `prep_rank` in gal_node_prep | 575,969 | 68,014 | eight gal_node_prep of 3,564 um2, eight gal_node_rep of 2,033 um2 | earlier run |
+| gal_node | +31 ps | magnitude registers of gal_node_prep through the 32-lane compare, its popcount and the flip-list selection to the lane tables of gal_node_spc | 577,025 | 67,641 | eight gal_node_prep of 3,385 um2, eight gal_node_rep of 2,160 um2 | earlier run of the current gal_node |
 | gal_crc | +281 ps | interleaver table input to a gal_crc_col register | 97,190 | 11,787 | gal_crc_path 5,047 um2 (gal_crc_abandon 613 of it), the 8-entry report queue 2,357 um2 | earlier run |
 | gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells, gal_enc_load 23,184 cells | earlier run |
 
-The rows marked as earlier runs are not of the current tree. gal_host,
-gal_dma and gal_sort were synthesized from commit c4acb74, in which gal_dma
-holds `m_axi_wlast` and its write-response errors at 0 while their valid is
-low. gal_top's own netlist holds 5 cells.
+The rows marked as earlier runs are not of the current tree, except that
+gal_node's is of its current RTL. gal_host, gal_dma and gal_sort were
+synthesized from commit c4acb74, in which gal_dma holds `m_axi_wlast` and its
+write-response errors at 0 while their valid is low. gal_sort's logic has
+since moved into gal_sort_core, and its netlist is of the RTL before that
+move. gal_top's own netlist holds 5 cells.
 
 `make synth-top` has not completed, so there is no whole-design slack. The
 gal_tree synthesis that it needs ran for more than two hours on a shared
@@ -240,8 +241,8 @@ unit timed alone (a port stage includes the 500 ps port delay):
 
 | stage | unit | slack |
 |---|---|---|
-| node LLR ports to the first register | gal_node | -32 ps |
-| register to register | gal_node | +100 ps |
+| node LLR ports to the first register | gal_node | +96 ps |
+| register to register | gal_node | +31 ps |
 | registers to the candidate ports | gal_node | +924 ps |
 | candidate ports to the stage-1 registers | gal_sort | +379 ps |
 | stage 1 to stage 2 | gal_sort | +774 ps |
@@ -306,15 +307,6 @@ and `dv/formal/known_failures.txt`.
   1 to 101) hits in 5 of 3,000 model trials, always with absolute metric 127.
   The abandonment rule does not reject these hits. A per-hit reliability
   metric is planned work.
-- Timing: gal_node fails alone at -32 ps from its node LLR ports
-  (500 ps of port delay) through the magnitude, the 32-lane compare and its
-  popcount to `prep_rank` in gal_node_prep, in all eight paths (-17 to -32
-  ps). Its earlier failures (-760 and -516 ps, the parity-class cost adds
-  and the REP ranking, and -868 ps on the LLR sums) are fixed by second
-  cycles, which make every node class but REP and the parity classes issue
-  one cycle later. A magnitude compare in ones' complement with the tie rule
-  taken from the signs, or a carry-save count, has not been tried. Four
-  gal_node runs were made, two of them to the end, so the miss is listed.
 - Whole-design timing has not been measured. `make synth-top` needs the
   netlists of all ten units, and the gal_tree synthesis did not finish (see
   Synthesis). The monolithic `make synth` of gal_top is not used for
@@ -360,10 +352,11 @@ and `dv/formal/known_failures.txt`.
   cells, nor has gal_cons (65,090 cells). At the reduced build Verilator
   `-Wall` warns on gal_tree_exec's `cur_base`, and gal_rrec's unit test has
   a directed N = 512 fill that fails.
-- Proofs: the gal_sort slot and selection checks (`formal_sort_slots`,
-  `formal_sort_selection`) are not decided in their 120 s bounds. Helper
-  lemmas, abc pdr and a 16-candidate copy with 4-bit metrics did not decide
-  them either (`dv/formal/README.md`). The same properties are checked in
+- Proofs: the gal_sort slot and selection checks are proved only on a small
+  instance of its core (L = 2, 8 candidates). At L = 4 with 16 candidates
+  (`formal_sort_slots_l4`, `formal_sort_selection_l4`) they are not decided
+  in their 120 s bounds, and at the package sizes they are not proved at
+  all (`dv/formal/README.md`). The same properties are checked in
   simulation by gal_sort_chk. The gal_dma_rd release and data proofs are
   bounded at depth 10, which reaches a full read buffer but not eight reads
   open at once.
