@@ -241,6 +241,10 @@ the script prints the compile and simulation times and the peak memory.
      - ``make synth SYNTH_TOP=gal_sort``, RTL of a74b32a
      - 1 (1)
      - passes (compile 8 s, simulation 7 s, 0.4 GB)
+   * - gal_enc
+     - ``make synth SYNTH_TOP=gal_enc``, RTL of 99c5767
+     - 9 (9)
+     - passes (compile 32 s, simulation 27 s, 1.0 GB)
    * - gal_srch
      - ``make synth SYNTH_TOP=gal_srch``, an earlier run
      - 17 (17)
@@ -256,8 +260,8 @@ Neither store is reset, so both held X until the first beat or response
 passed through them. gal_dma_wr now drives each of these outputs as the AND
 of its valid and the stored bit, so it is 0 after reset and the data stores
 stay without reset. The final netlist of gal_dma's layout is of the RTL
-before this change and still fails. gal_tree, gal_node, gal_rrec, gal_crc
-and gal_enc have not been checked.
+before this change and still fails. gal_tree, gal_node, gal_rrec and gal_crc
+have not been checked.
 
 Whole design
 ------------

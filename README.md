@@ -208,27 +208,28 @@ says how many of its sources are newer.
 | gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | earlier run |
 | gal_node | +31 ps | magnitude registers of gal_node_prep through the 32-lane compare, its popcount and the flip-list selection to the lane tables of gal_node_spc | 577,025 | 67,641 | eight gal_node_prep of 3,385 um2, eight gal_node_rep of 2,160 um2 | earlier run of the current gal_node |
 | gal_crc | +281 ps | interleaver table input to a gal_crc_col register | 97,190 | 11,787 | gal_crc_path 5,047 um2 (gal_crc_abandon 613 of it), the 8-entry report queue 2,357 um2 | earlier run |
-| gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells, gal_enc_load 23,184 cells | earlier run |
+| gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells (4,155 um2), gal_enc_load 23,184 cells (2,884 um2) | `synth SYNTH_TOP=gal_enc`, RTL of 99c5767 |
 
 The rows marked as earlier runs are not of the current tree, except that
-gal_node's is of its current RTL. gal_host, gal_dma and gal_sort were
-synthesized from commit c4acb74, in which gal_dma holds `m_axi_wlast` and its
-write-response errors at 0 while their valid is low. gal_sort's logic has
+gal_node's is of its current RTL. gal_host, gal_dma, gal_sort and gal_enc
+were synthesized from commit c4acb74, in which gal_dma holds `m_axi_wlast`
+and its write-response errors at 0 while their valid is low. gal_sort's logic has
 since moved into gal_sort_core, and its netlist is of the RTL before that
 move. gal_top's own netlist holds 5 cells.
 
 `make synth-top` has not completed, so there is no whole-design slack. The
 gal_tree synthesis that it needs ran for more than two hours on a shared
-machine, about 50 minutes of them held stopped while the machine's memory was
-full, and did not finish, and gal_srch, gal_rrec, gal_cons,
-gal_node, gal_crc and gal_enc were not resynthesized. A run of the same
-script on the gal_host, gal_dma and gal_sort netlists with gal_top's netlist,
-the other units left as black boxes, linked 99,856 cells in 62 s and 0.5 GB.
-Its worst path (+266 ps) is the gal_dma path above, and the worst paths
-between units were +654 ps (gal_dma's write-response count to gal_host_cpl's
-jobs-done count) and +418 ps (`m_axi_arready` to gal_dma's gather split).
-At that memory per cell the full 1.8 million cells would take about 6 GB.
-These partial figures are not a sign-off.
+machine, about 50 minutes of them held stopped while the machine's memory
+was full, and did not finish. gal_srch, gal_rrec, gal_cons, gal_node and
+gal_crc were not resynthesized in that time. `syn/top_timing.tcl` was run
+with black boxes allowed at link on the gal_host, gal_dma and gal_sort
+netlists and gal_top's netlist, and linked 99,856 cells in 62 s and 0.5 GB.
+Its worst path (+266 ps) is the gal_dma path above. The worst path between
+two units was +654 ps, from gal_dma's write-response count to gal_host_cpl's
+jobs-done count, and the worst from a port of gal_top was +418 ps, from
+`m_axi_arready` to gal_dma's gather split. At that memory per cell the full
+1.8 million cells would need about 6 GB. These partial figures are not a
+sign-off.
 
 The modules of gal_node's eight paths are synthesized once and instanced
 eight times (`syn/share_paths.tcl`), which takes its synthesis from 68 to
@@ -318,8 +319,8 @@ and `dv/formal/known_failures.txt`.
   the netlists of `make synth-top`, which are not complete, so neither was
   run and their compile time, memory and speed on 1.8 million cells are not
   known. `make gate-reset` passes on the synthesized netlists of gal_host,
-  gal_dma and gal_sort of this tree, and on those of gal_srch and gal_cons
-  from earlier runs. gal_tree, gal_node, gal_rrec, gal_crc and gal_enc have
+  gal_dma, gal_sort and gal_enc of this tree, and on those of gal_srch and
+  gal_cons from earlier runs. gal_tree, gal_node, gal_rrec and gal_crc have
   not been checked. The check counts an output as control only if it is one
   bit wide or named `*_abort`, so a valid or last bit inside a struct port
   is counted as data. It is not part of `make test`.
