@@ -245,13 +245,17 @@ the script prints the compile and simulation times and the peak memory.
      - ``make synth SYNTH_TOP=gal_enc``, RTL of 99c5767
      - 9 (9)
      - passes (compile 32 s, simulation 27 s, 1.0 GB)
+   * - gal_rrec
+     - ``make synth SYNTH_TOP=gal_rrec``, RTL of 55032ba
+     - 3 (3)
+     - passes (compile 17 s, simulation 13 s, 0.7 GB)
+   * - gal_cons
+     - ``make synth SYNTH_TOP=gal_cons``, RTL of a74b32a
+     - 6 (6)
+     - passes (compile 46 s, simulation 15 s, 0.7 GB)
    * - gal_srch
      - ``make synth SYNTH_TOP=gal_srch``, an earlier run
      - 17 (17)
-     - passes
-   * - gal_cons
-     - ``make synth SYNTH_TOP=gal_cons``, an earlier run
-     - 6 (6)
      - passes
 
 gal_dma's ``m_axi_wlast`` is the ``last`` bit of the W channel's register
@@ -260,8 +264,8 @@ Neither store is reset, so both held X until the first beat or response
 passed through them. gal_dma_wr now drives each of these outputs as the AND
 of its valid and the stored bit, so it is 0 after reset and the data stores
 stay without reset. The final netlist of gal_dma's layout is of the RTL
-before this change and still fails. gal_tree, gal_node, gal_rrec and gal_crc
-have not been checked.
+before this change and still fails. gal_tree, gal_node and gal_crc have not
+been checked.
 
 Whole design
 ------------
