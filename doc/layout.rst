@@ -254,9 +254,9 @@ the script prints the compile and simulation times and the peak memory.
      - 6 (6)
      - passes (compile 46 s, simulation 15 s, 0.7 GB)
    * - gal_srch
-     - ``make synth SYNTH_TOP=gal_srch``, an earlier run
+     - ``make synth SYNTH_TOP=gal_srch``, RTL of a74b32a
      - 17 (17)
-     - passes
+     - passes (compile 6 s, simulation 7 s, 0.3 GB)
 
 gal_dma's ``m_axi_wlast`` is the ``last`` bit of the W channel's register
 slice, and each ``*_wr_rsp_err`` is the head of a client's response FIFO.

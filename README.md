@@ -202,7 +202,7 @@ says how many of its sources are newer.
 | gal_host | +465 ps | write response valid to the 32-bit jobs-done count of gal_host_cpl | 35,167 | 5,249 | gal_host_cpl 7,752 cells (1,116 um2), gal_host_disp of the decoder 4,935 cells (756 um2) | `synth SYNTH_TOP=gal_host`, RTL of a74b32a |
 | gal_dma | +266 ps | gal_dma_rd's held request through its issue arbiter to a beat address of the gather split | 27,848 | 4,245 | gal_dma_rd 18,100 cells (2,955 um2), gal_dma_wr 4,849 cells (655 um2) | `synth SYNTH_TOP=gal_dma`, RTL of c4acb74 |
 | gal_sort | +379 ps | candidate input to the stage-1 beat counts | 36,836 | 4,535 | one module with no parts below it | `synth SYNTH_TOP=gal_sort`, RTL of a74b32a, before gal_sort_core |
-| gal_srch | +312 ps | ring abort input through gal_srch_hit to the job hit count | 29,862 | 4,343 | gal_srch_hit 2,135 um2, gal_srch_cand 897 um2 | earlier run |
+| gal_srch | +312 ps | ring abort input through gal_srch_hit to the job hit count | 29,862 | 4,343 | gal_srch_hit 13,777 cells (2,135 um2), gal_srch_cand 6,539 cells (897 um2) | `synth SYNTH_TOP=gal_srch`, RTL of a74b32a |
 | gal_rrec | +474 ps | root row read address to the first slot register | 67,947 | 9,083 | one module with no parts below it (root buffer flip-flops with their enables, the 16-way read selection) | `synth SYNTH_TOP=gal_rrec`, RTL of 55032ba |
 | gal_cons | +816 ps | registers to the output ports | 65,090 | 10,867 | gal_cons_rank 27,189 cells (3,860 um2), gal_cons_pi 27,113 cells (3,298 um2) | `synth SYNTH_TOP=gal_cons`, RTL of a74b32a |
 | gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | earlier run |
@@ -211,7 +211,7 @@ says how many of its sources are newer.
 | gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells (4,155 um2), gal_enc_load 23,184 cells (2,884 um2) | `synth SYNTH_TOP=gal_enc`, RTL of 99c5767 |
 
 The rows marked as earlier runs are not of the current tree, except that
-gal_node's is of its current RTL. The other six were synthesized from the
+gal_node's is of its current RTL. The other seven were synthesized from the
 tree at commit c4acb74, in which gal_dma holds `m_axi_wlast` and its
 write-response errors at 0 while their valid is low, or from its merge with
 the node and sort changes, which leaves their RTL as it was. The RTL column
@@ -222,8 +222,8 @@ move. gal_top's own netlist holds 5 cells.
 `make synth-top` has not completed, so there is no whole-design slack. The
 gal_tree synthesis that it needs ran for more than two hours on a shared
 machine, about 50 minutes of them held stopped while the machine's memory
-was full, and did not finish. gal_srch, gal_node and gal_crc were not
-resynthesized in that time. `syn/top_timing.tcl` was run
+was full, and did not finish. gal_node and gal_crc were not resynthesized
+in that time. `syn/top_timing.tcl` was run
 with black boxes allowed at link on the gal_host, gal_dma and gal_sort
 netlists and gal_top's netlist, and linked 99,856 cells in 62 s and 0.5 GB.
 Its worst path (+266 ps) is the gal_dma path above. The worst path between
@@ -321,9 +321,8 @@ and `dv/formal/known_failures.txt`.
   the netlists of `make synth-top`, which are not complete, so neither was
   run and their compile time, memory and speed on 1.8 million cells are not
   known. `make gate-reset` passes on the synthesized netlists of gal_host,
-  gal_dma, gal_sort, gal_enc, gal_rrec and gal_cons of this tree, and on
-  that of gal_srch from an earlier run. gal_tree, gal_node and gal_crc have
-  not been checked. The check counts an output as control only if it is one
+  gal_dma, gal_sort, gal_enc, gal_rrec, gal_cons and gal_srch of this tree.
+  gal_tree, gal_node and gal_crc have not been checked. The check counts an output as control only if it is one
   bit wide or named `*_abort`, so a valid or last bit inside a struct port
   is counted as data. It is not part of `make test`.
 - Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer
