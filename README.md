@@ -210,9 +210,10 @@ says how many of its sources are newer.
 | gal_crc | +281 ps | interleaver table input to a gal_crc_col register | 97,190 | 11,787 | gal_crc_path 5,047 um2 (gal_crc_abandon 613 of it), the 8-entry report queue 2,357 um2 | earlier run |
 | gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells (4,155 um2), gal_enc_load 23,184 cells (2,884 um2) | `synth SYNTH_TOP=gal_enc`, RTL of 99c5767 |
 
-The rows marked as earlier runs are not of the current tree, except that
-gal_node's is of its current RTL. The other seven were synthesized from the
-tree at commit c4acb74, in which gal_dma holds `m_axi_wlast` and its
+The rows marked as earlier runs come from runs before this tree. gal_tree's
+and gal_node's are of their current RTL, and gal_crc's has not been matched
+to a commit. The other seven were synthesized from the tree at commit
+c4acb74, in which gal_dma holds `m_axi_wlast` and its
 write-response errors at 0 while their valid is low, or from its merge with
 the node and sort changes, which leaves their RTL as it was. The RTL column
 names the last commit that changed each unit's sources. gal_sort's logic has
