@@ -253,6 +253,10 @@ the script prints the compile and simulation times and the peak memory.
      - ``make synth SYNTH_TOP=gal_cons``, RTL of a74b32a
      - 6 (6)
      - passes (compile 46 s, simulation 15 s, 0.7 GB)
+   * - gal_crc
+     - ``make synth SYNTH_TOP=gal_crc``, RTL of f7c5dbf
+     - 3 (3)
+     - passes (compile 16 s, simulation 11 s, 1.0 GB)
    * - gal_srch
      - ``make synth SYNTH_TOP=gal_srch``, RTL of a74b32a
      - 17 (17)
@@ -264,8 +268,8 @@ Neither store is reset, so both held X until the first beat or response
 passed through them. gal_dma_wr now drives each of these outputs as the AND
 of its valid and the stored bit, so it is 0 after reset and the data stores
 stay without reset. The final netlist of gal_dma's layout is of the RTL
-before this change and still fails. gal_tree, gal_node and gal_crc have not
-been checked.
+before this change and still fails. gal_tree and gal_node have not been
+checked.
 
 Whole design
 ------------

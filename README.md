@@ -207,13 +207,12 @@ says how many of its sources are newer.
 | gal_cons | +816 ps | registers to the output ports | 65,090 | 10,867 | gal_cons_rank 27,189 cells (3,860 um2), gal_cons_pi 27,113 cells (3,298 um2) | `synth SYNTH_TOP=gal_cons`, RTL of a74b32a |
 | gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | earlier run |
 | gal_node | +31 ps | magnitude registers of gal_node_prep through the 32-lane compare, its popcount and the flip-list selection to the lane tables of gal_node_spc | 577,025 | 67,641 | eight gal_node_prep of 3,385 um2, eight gal_node_rep of 2,160 um2 | earlier run of the current gal_node |
-| gal_crc | +281 ps | interleaver table input to a gal_crc_col register | 97,190 | 11,787 | gal_crc_path 5,047 um2 (gal_crc_abandon 613 of it), the 8-entry report queue 2,357 um2 | earlier run |
+| gal_crc | +302 ps | to a gal_crc_col register | 96,900 | 11,746 | gal_crc_path 41,949 cells (5,029 um2), the report queue 15,915 cells (2,357 um2) | `synth SYNTH_TOP=gal_crc`, RTL of f7c5dbf |
 | gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells (4,155 um2), gal_enc_load 23,184 cells (2,884 um2) | `synth SYNTH_TOP=gal_enc`, RTL of 99c5767 |
 
-The rows marked as earlier runs come from runs before this tree. gal_tree's
-and gal_node's are of their current RTL, and gal_crc's has not been matched
-to a commit. The other seven were synthesized from the tree at commit
-c4acb74, in which gal_dma holds `m_axi_wlast` and its
+The rows marked as earlier runs come from runs before this tree, and both
+are of the current RTL of their unit. The other eight were synthesized from
+the tree at commit c4acb74, in which gal_dma holds `m_axi_wlast` and its
 write-response errors at 0 while their valid is low, or from its merge with
 the node and sort changes, which leaves their RTL as it was. The RTL column
 names the last commit that changed each unit's sources. gal_sort's logic has
@@ -223,8 +222,7 @@ move. gal_top's own netlist holds 5 cells.
 `make synth-top` has not completed, so there is no whole-design slack. The
 gal_tree synthesis that it needs ran for more than two hours on a shared
 machine, about 50 minutes of them held stopped while the machine's memory
-was full, and did not finish. gal_node and gal_crc were not resynthesized
-in that time. `syn/top_timing.tcl` was run
+was full, and did not finish. gal_node was not resynthesized in that time. `syn/top_timing.tcl` was run
 with black boxes allowed at link on the gal_host, gal_dma and gal_sort
 netlists and gal_top's netlist, and linked 99,856 cells in 62 s and 0.5 GB.
 Its worst path (+266 ps) is the gal_dma path above. The worst path between
@@ -322,8 +320,8 @@ and `dv/formal/known_failures.txt`.
   the netlists of `make synth-top`, which are not complete, so neither was
   run and their compile time, memory and speed on 1.8 million cells are not
   known. `make gate-reset` passes on the synthesized netlists of gal_host,
-  gal_dma, gal_sort, gal_enc, gal_rrec, gal_cons and gal_srch of this tree.
-  gal_tree, gal_node and gal_crc have not been checked. The check counts an output as control only if it is one
+  gal_dma, gal_sort, gal_enc, gal_rrec, gal_cons, gal_srch and gal_crc of
+  this tree. gal_tree and gal_node have not been checked. The check counts an output as control only if it is one
   bit wide or named `*_abort`, so a valid or last bit inside a struct port
   is counted as data. It is not part of `make test`.
 - Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer
