@@ -18,7 +18,7 @@ jobs: depth 3
 writes: mode bmc
 writes: depth 24
 cover: mode cover
-cover: depth 24
+cover: depth 26
 bmc: timeout 1500
 held: timeout 1500
 buffers: timeout 1500

@@ -40,7 +40,7 @@ in the checker.
 | `srch:buffers` | BMC, 24 | abc bmc3 | an idle gal_srch holds no buffer pair, code request or engine start, a buffer is filled or built only while neither the engine nor another fill or build holds it, and the engine starts only on a filled and built buffer of the same tag and is aborted only while running |
 | `srch:jobs` | k-induction, 3 | smtbmc yices | a done is given only for an open job, and at most `SrchJobSlots` + 1 jobs are open, with three helper invariants: the open jobs are `job_count_q` plus a pending done, `job_count_q` stays within `SrchJobSlots` and below it while `srch_host_job_ready` is set, and the valid job slots are exactly the `job_count_q` slots from `job_head_q`, which is `job_count_q` behind `job_tail_q` |
 | `srch:writes` | BMC, 24 | abc bmc3 | no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
-| `srch:cover` | cover, 24 | smtbmc boolector | a job that completes with one hit is reached |
+| `srch:cover` | cover, 26 | smtbmc boolector | a job that completes with one hit is reached |
 
 The tasks run side by side, `FORMAL_JOBS` at a time (`JOBS` unless given),
 and `.ci/run` runs two at a time beside the test stage, or one on fewer than
@@ -151,7 +151,9 @@ once. At depth 11 neither task finished in 420 s, and abc pdr left the
 release task undecided after 500 s, so both stay bounded. In gal_host, a
 descriptor is dispatched at cycle 15, after the register writes that enable
 a ring, set its tail and set RUN, and the completion writer waits on a full
-ring at cycle 12.
+ring at cycle 12. In gal_srch, a job completes with one hit at step 24, a
+cycle later than when the stand-in engine sent the verdict without an end
+event before it, so the cover task looks 26 steps deep.
 
 ## Environment
 
