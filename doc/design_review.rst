@@ -143,15 +143,17 @@ that covers the finding, or says plainly that none exists yet.
      - medium
      - make synth times the full design, make pnr runs unit by unit, with
        reduced sizes past 40,000 cells and gal_sort at full size.
-     - Not run to completion. The whole-design ``make synth`` was stopped
-       by the system at 7.9 GB of memory, before technology mapping, and a
-       later run was stopped after an hour in Yosys's generic optimization.
-       Every unit is synthesized alone with ``make synth
-       SYNTH_TOP=<module>``, and all but gal_tree have positive setup
-       slack there, gal_crc as it was before the abandonment
-       rule. No unit has a routed layout: ``make pnr
-       UNIT=gal_sort`` runs out of memory in detailed routing, and ``make pnr
-       UNIT=gal_srch`` was stopped in its second detailed-routing pass.
+     - Not run to completion. ``make synth-top`` times the whole design
+       from the units' own netlists and gal_top's, but gal_tree's synthesis
+       did not finish on the shared machine, so there is no whole-design
+       slack. Every other unit is synthesized alone with ``make synth
+       SYNTH_TOP=<module>`` with positive setup slack, gal_srch, gal_cons
+       and gal_crc before their last changes. ``make pnr UNIT=gal_dma`` is
+       routed clean. ``make pnr UNIT=gal_sort`` was stopped in its first
+       detailed-routing pass twice (9.4 GB at 20%, then 8.3 GB at 50%), and
+       ``make pnr UNIT=gal_srch`` twice in detailed routing. The layout
+       builds of ``syn/builds.mk`` bring gal_tree to 38,028 cells, and
+       gal_crc has no build under 40,000.
    * - SR1
      - One abandonment threshold serves AL4 and AL16 hypotheses, but metrics
        scale with the combined LLR magnitudes, so a threshold that stops AL4

@@ -229,6 +229,15 @@ The other units have not been routed. Their figures are from the stage logs.
        register clock pin. Setup slack +223 ps at WC after global routing,
        no hold violation, no overflow. Stopped for memory (see below)
      - ``pnr UNIT=gal_sort``
+   * - gal_sort
+     - detailed routing, first pass
+     - at 50% utilization (4,522 um^2 of cells), with the RTL before its
+       logic moved into gal_sort_core. No setup or hold violation after the
+       clock tree, setup slack +114 ps at WC after global routing (346,789
+       um of wire). The first pass reached 50% with 3,477 violations and
+       8.3 GB after 40 minutes, and the run was stopped there, because it
+       could not end before the machine was needed for a CI run
+     - ``pnr UNIT=gal_sort``
 
 gal_sort detailed routing
 -------------------------
@@ -298,9 +307,12 @@ The nets from the ports along those edges cross the empty area.
 
 ``syn/config.mk`` now places gal_sort at 50% utilization with the shared
 density of 0.60, which shrinks the core from about 14,900 to about 9,500
-um^2 and leaves no large empty area. This has not been run. It shortens the
-nets from the ports, but the compare matrix keeps most of its wire, so the
-router may still need more than 9 GB.
+um^2 and leaves no large empty area. The run at 50% cut the global-route wire
+from 394,610 to 346,789 um, but the router's memory still rose to 6.4 GB at
+20% and 8.3 GB at 50% of the first pass, so the compare matrix keeps most of
+the wire. That run shared the machine with other builds and took 40 minutes
+to reach 50% of the first pass. Registering the 384 metric bits before the
+compare, or splitting the compare over a stage, has not been tried.
 
 Gate-level reset
 ----------------

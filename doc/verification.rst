@@ -476,3 +476,16 @@ measurement, because the engine testbench build was held with the top-level
 one. Rows on continuous assignments (M07, M08, M14, M25, M33 and M42) run their
 whole test, and the gal_rrec rows are the dearest because the gal_rrec
 testbench is compiled with optimization.
+
+Two full runs of ``.ci/run`` were made on an 8-core machine that other
+builds shared, each with an empty HOME and a cold build folder. On six
+cores (``taskset -c 2-7``, ``JOBS=6``) the final tree took 1,583 s of wall
+time and about 12,600 s of processor time: test 7,160 s, mutants 3,393 s,
+formal 1,218 s, mutants-eqy 306 s, lint 294 s and elab 256 s. It failed only
+in gal_srch's cover task, whose depth was then raised from 24 to 26. On two
+cores (``taskset -c 0,1``, ``JOBS=2``) a tree with the CI changes but before
+the engine, node, sort and build changes was stopped after 110 minutes in
+the mutant rows. Its test stage took 4,768 s of wall time and 3,875 s of
+processor time, formal 4,994 s and 1,521 s beside it, and its elab stage was
+killed by the system for lack of memory. The test stage's processor time on
+six cores was nearly twice its figure on two.

@@ -9,7 +9,8 @@ clock with a 600 MHz target on the ASAP7 slow corner.
 
 Version 0.9. The release criteria are not met yet: one unit (gal_dma) has a
 routed layout, the whole design has not been timed from its unit netlists,
-and the noise-only decode time misses its target (see the known issues).
+and the noise-only decode time in a blind search misses its target at
+aggregation level 4 (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -123,38 +124,40 @@ deliverable layout of the requirements, which comes after the paragraph that
 names `tests/cases/`, places the test-input folders under `dv/`. No file is
 taken from elsewhere, so there is no fixtures folder.
 
-The last full `.ci/run` was made on four cores of a six-core machine
-(`taskset -c 0-3`, `JOBS=4`, empty HOME, cold build folder) while a
-synthesis and, for its first quarter hour, a layout run held the other two.
-It passed in 2,151 s (36 minutes): test 482 passed and 0 failed with
-`top.noise_time` listed, coverage passed, formal 16 passed with two listed,
-mutants-eqy proved 6 of 6, and mutants killed 32 of 38 rows with the other 6
-proved equivalent. The stages ran side by side as below, so the run took as
-long as its longest chain.
+Two full runs of `.ci/run` were made with an empty HOME and a cold build
+folder, on an 8-core machine that other builds were also using. The run of
+the final tree on six cores (`taskset -c 2-7`, `JOBS=6`) took 1,583 s (26
+minutes) and failed only in formal: test 483 passed and 0 failed with
+`top.noise_time` and `top.search_noise_time` listed, coverage passed, formal
+17 passed with the two listed gal_sort tasks at L = 4, mutants-eqy proved 6
+of 6, and mutants killed 32 of 38 rows with the other 6 proved equivalent.
+The failing proof, gal_srch's cover task, reaches its cover at step 24
+since the engine's end event comes ahead of the verdict. Its depth is now
+26, and the task alone passes (`make formal FORMAL_PROOFS=srch:cover`, 57 s).
+No full run has been made since that change.
 
-| stage | wall | processor (user) |
-|---|---|---|
-| test, then coverage | 1,910 s and 2 s | 6,364 s |
-| formal | 2,149 s | 656 s |
-| mutants | 1,775 s | 3,036 s |
-| mutants-eqy | 1,435 s | 1,344 s |
-| elab | 1,077 s | 149 s |
-| lint | 511 s | 62 s |
+| stage | wall, 6 cores | processor, 6 cores | wall, 2 cores | processor, 2 cores |
+|---|---|---|---|---|
+| test, then coverage | 1,527 s and 6 s | 7,160 s | 4,768 s and 10 s | 3,875 s |
+| formal | 1,578 s | 1,218 s | 4,994 s | 1,521 s |
+| mutants | 1,468 s | 3,393 s | not finished | |
+| mutants-eqy | 261 s | 306 s | 420 s | 308 s |
+| elab | 861 s | 256 s | 981 s | 181 s |
+| lint | 1,216 s | 294 s | 499 s | 88 s |
 
-`make formal` can run its proofs side by side (`FORMAL_JOBS`, `JOBS` unless
-given), and alone on the same four cores it took 267 s that way. A second
-full run on all six cores with the proofs side by side took 1,379 s (23
-minutes) and failed: test passed (482 and 0, in 1,372 s) and every other
-stage passed, but gal_sort's rule proof and the gal_dma_rd release and data
-proofs ran out of their 600 s bounds. These bounds are wall-clock time, and
-beside the test stage each proof got a small share of a core (the rule
-proof takes 78 s alone). `.ci/run` therefore runs the proofs one at a time
-again, as in the passing run, and those three bounds are now 1,500 s, as
-the gal_srch tasks already had. No full run has been made of that change.
-The machine has six cores, so the aim of 30 minutes on eight cores is not
-shown, and the run on two cores (at most 100 minutes) has not been repeated
-since the stages were rearranged. `doc/verification.rst` has the cost of
-each step.
+The two-core run (`taskset -c 0,1`, `JOBS=2`) was of the tree before the
+engine, node, sort and build changes, with the mutant, proof and
+equivalence changes of the CI. Its test stage passed (482 and 0) and so did
+coverage, formal, lint and mutants-eqy. Its elab stage was killed by the
+system for lack of memory, which other builds on the machine held, and it
+was stopped after 110 minutes with the mutant rows still running. The
+two-core figure is therefore over 100 minutes, with the test stage (79
+minutes of wall time) and formal (83 minutes, beside it) as its longest
+chains. The test stage used 3,875 s of processor time on two cores and
+7,160 s on six, because parallel compiles on a full machine spend their time
+in page reclaim and cache misses (`doc/verification.rst` has the single-step
+figures). A run on an idle two-core machine has not been made.
+`doc/verification.rst` has the cost of each step.
 
 ## Measured results
 
@@ -163,10 +166,12 @@ each step.
 | decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 412 cycles, 45 list steps | `test-engine` (bench) |
 | the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 485 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 499 from the last LLR beat to the result write, 550 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
-| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,142 hits, 858 misses, 35,138 checks), a quarter of them decoded with the default abandonment threshold | `test-top-3000` |
+| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,104 hits, 896 misses, 34,834 checks), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
 | blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,321 cycles with memory latency 1, 14,246 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 7,756 and 8,645. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
-| noise-only mean decode time, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit, measured before the hand-off and the kept schedule and not repeated since | `test-top-noise` |
+| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 46.3%, 44.3% and 44.9% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (46.6%, 44.8% and 46.2% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end in 30 of 187 noise gaps at level 16 (389 cycles in all) and never at levels 4 and 8 | `test-top-search-noise` |
+| the same, short run in CI | at most 45% | 45.6% and 45.2% at levels 4 and 16 (fail), level 8 under 45%, over 16 hypotheses per level | `test-top` (search_noise_time) |
+| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit, measured before the hand-off and the kept schedule and not repeated since | `test-top-noise` |
 | the same, short run in CI | at most 45% | 46.6%, 39.6% and 40.0% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
 | the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 53.2%, 42.5% and 41.6% (seed 1), 50.3%, 44.3% and 43.3% (seed 2), 40 frames each, against a full decode of 412 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16 | at most 45% | 40.1%, 35.7% and 35.6%, counted in list steps | `model-noise MODEL_NOISE_FRAMES=20000` |
@@ -176,7 +181,7 @@ each step.
 | the same at the top level, E from 1,024 to 8,192, no memory latency | at most 600 cycles | 89 to 282 cycles | `test-top` (encode_latency) |
 | encoder output at E = 8,192 | 32 coded bits per cycle (plan) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
 | reads in flight on one large gather | 8 | 8 at memory latency 0, 40 and 100 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
-| line and branch coverage per unit | at least 90% | lines 99.5% to 100%, branch arms 97.3% to 100% in every unit, every cover point hit | `coverage` |
+| line and branch coverage per unit | at least 90% | lines 96.9% to 100% (gal_cons lowest, where the functions that build the reliability tables run only at elaboration), branch arms 97.2% to 100% in every unit, every cover point hit | `coverage` |
 
 ### Synthesis
 
@@ -220,12 +225,17 @@ write-response errors at 0 while their valid is low, or from its merge with
 the node and sort changes, which leaves their RTL as it was. The RTL column
 names the last commit that changed each unit's sources. gal_sort's logic has
 since moved into gal_sort_core, so its netlist is of the RTL before that
-move. gal_top's own netlist holds 5 cells.
+move. gal_top's own netlist holds 5 cells. gal_srch, gal_cons and gal_crc
+changed after their runs: gal_srch offers the next hypothesis at the
+engine's end event, gal_cons keeps a built schedule, gal_tree sends its end
+event from the last drain cycle, and gal_crc_abandon makes its rule test in
+two cycles with a multiply in the selection cycle. Their rows are of the RTL
+before those changes, and the new paths have not been timed.
 
 `make synth-top` has not completed, so there is no whole-design slack. The
-gal_tree synthesis that it needs ran for more than two hours on a shared
+gal_tree synthesis that it needs ran for almost three hours on a shared
 machine, about 50 minutes of them held stopped while the machine's memory
-was full, and did not finish. gal_node was not resynthesized in that time. `syn/top_timing.tcl` was run
+was full, and was stopped in ABC's mapping of gal_tree_fg. gal_node was not resynthesized in that time. `syn/top_timing.tcl` was run
 with black boxes allowed at link on the gal_host, gal_dma and gal_sort
 netlists and gal_top's netlist, and linked 99,856 cells in 62 s and 0.5 GB.
 Its worst path (+266 ps) is the gal_dma path above. The worst path between
@@ -294,30 +304,40 @@ lowered sizes. The Layout chapter gives the builds and the reasons.
 |---|---|---|---|---|---|---|---|---|---|
 | gal_dma | routed | +59 / +805 ps | +52 / +15 ps | 0 | 0 | 28,071 and 2 macros | 9,208 um2 | 47.5% | `pnr UNIT=gal_dma` (138 minutes, 8.4 GB) |
 | gal_srch | detailed routing, stopped twice for memory | +105 ps at WC after global routing, no hold violation after the clock tree. The first run was stopped in the second pass with 5,132 violations at 8.9 GB, and a second run from the same global route (`pnr-route`) at 70% of the first pass with 2,184 violations at 8.6 GB, both to give memory to other runs | | | | | | | `pnr UNIT=gal_srch`, then `pnr-route UNIT=gal_srch` |
-| gal_sort | detailed routing, first pass, stopped for memory at 9.4 GB | +223 ps at WC after global routing | no violation | none open at 20% of the first pass | | | | 30%, now set to 50% and not run since | `pnr UNIT=gal_sort` (under the SDC before port delays were referred to a register clock pin) |
+| gal_sort | detailed routing, first pass, stopped at 50% of it with 3,477 violations and 8.3 GB | +114 ps at WC after global routing, no setup violation after the clock tree | no violation after the clock tree | | | | | 50% (4,522 um2 of cells) | `pnr UNIT=gal_sort`, RTL before gal_sort_core |
 
 gal_dma was laid out from the tree before gal_dma_rd's two per-channel
 strobes were moved out of its bookkeeping register block, a change of form
-with the same logic. No other unit has been run.
+with the same logic, and before its `m_axi_wlast` and write-response errors
+were held at 0 with their valid. An earlier gal_sort run at 30% utilization
+was stopped at 9.4 GB at 20% of its first pass. No other unit has been run.
 
 ## Known issues
 
 Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
-- `top.noise_time` fails. With the default threshold and time counted from
-  LLRs resident to the verdict, noise-only decodes take 46.6%, 39.6% and
-  40.0% of a full decode at E = 432, 864 and 1,728 over 24 frames
-  (`test-top`), against 45%. The 200-frame run (`test-top-noise`) gave
-  54.8%, 50.4% and 46.4% before the hand-off and the kept schedule, and has
-  not been repeated since. No noise frame gave a hit. The list engine's
-  period with the starts back to back is 50.3% and 53.2% at E = 432 over
-  two seeds of 40 frames and below 45% at E = 864 and 1,728 (`test-engine`).
-  The model's figures (40.1%, 35.7%, 35.6%) count list steps, while the RTL
-  also spends about 10 cycles between nodes and 14 from a start to the
-  first candidates. A stopped decode costs about 13 cycles from its stopping
-  node's survivors to the next start. The target is still missed at
-  E = 432.
+- `top.search_noise_time` fails. In a blind search at the default
+  threshold, noise-only hypotheses take 46.3% of a DCI hypothesis's engine
+  period at aggregation level 4, and 44.3% and 44.9% at levels 8 and 16,
+  over 200 of each per level (`test-top-search-noise`), against 45%. Before
+  the engine took the next hypothesis at a decode's end, kept built
+  schedules and shortened its stop path, the same measure gave 47.5%, 44.7%
+  and 44.6%. The short CI run (16 per level) gives 45.6% and 45.2% at levels
+  4 and 16. The model's figures (40.1%, 35.7%, 35.6%) count list steps, while
+  the RTL also spends about 10 cycles between nodes and 14 from a start to
+  the first candidates, which a stopped decode pays in full. A more
+  aggressive abandonment rule within the error-rate margin (level 4 is at
+  0.158 dB) has not been tried. The engine waits for the front end in 30 of
+  187 noise gaps at level 16, and no test asserts that it never waits for a
+  schedule, although gal_srch counts such cycles
+  (`front_sched_wait_count`).
+- `top.noise_time` fails. Single DECODE jobs, timed from LLRs resident to
+  the verdict, take 46.6%, 39.6% and 40.0% of a full decode at E = 432, 864
+  and 1,728 over 24 frames (`test-top`). The 200-frame run
+  (`test-top-noise`) gave 54.8%, 50.4% and 46.4% before the hand-off and the
+  kept schedule, and has not been repeated since. A single job pays the
+  front end that a search hides.
 - The error-rate gap with the default threshold is 0.203 dB and 0.213 dB at
   levels 8 and 16, within 0.05 dB of the 0.25 dB limit.
 - A clean frame decoded under an RNTI close in value to the sent one (within
@@ -352,18 +372,24 @@ and `dv/formal/known_failures.txt`.
   1,024-bit buffer select, sub-block interleaver and lane crossbar stay, and
   its 1,024-bit frozen mask is in flip-flops because the RAM wrapper maps
   only arrays over 4,096 bits to macros.
-- Layout: one unit (gal_dma) is routed. gal_sort's detailed router does not
-  fail on violations (none open at 20% of its first pass) but grows past
-  9 GB. It carries 2.4 times gal_srch's global-route wire for about the same
-  cell area, because stage 1 compares all 32 metrics pairwise straight from
-  the ports, so each of the 384 metric bits drives 31 comparators, and at
-  30% utilization its cells filled only 60% of the core. The core is now set
-  to 50% utilization and has not been run. No unit has been laid out at
-  its layout build. gal_crc has no build under 40,000 cells (58,008 at
-  L = 2), because its CRC column tables, output stage and abandonment rule
-  (34,464 cells) take nothing from a base size. gal_cons and gal_enc are
-  estimated at about 43,000 and 41,000 cells at their builds, and gal_rrec,
-  gal_cons, gal_node and gal_enc have not been synthesized at their builds.
+- Layout: one unit (gal_dma) is routed. gal_sort's second run, at 50%
+  utilization, reached 50% of its first detailed-routing pass with 3,477
+  violations and 8.3 GB and was stopped because it could not end in time,
+  with +114 ps of setup slack after global routing. Its first run, at 30%,
+  was stopped at 9.4 GB. The router's memory follows the wire of stage 1,
+  which compares all 32 metrics pairwise straight from the ports, so each of
+  the 384 metric bits drives 31 comparators. Registering those bits first,
+  or splitting the compare over a stage, has not been tried. gal_srch was
+  stopped twice in detailed routing, and gal_host has not been run. No unit
+  has been laid out at its layout build. gal_crc has no build under 40,000
+  cells (58,008 at L = 2), because its CRC column tables, output stage and
+  abandonment rule (34,464 cells) take nothing from a base size. gal_cons and
+  gal_enc are estimated at about 43,000 and 41,000 cells at their builds,
+  and gal_rrec, gal_cons, gal_node and gal_enc have not been synthesized at
+  their builds. The unit tests at the layout builds (`test-builds`) have run
+  in part: gal_crc at `list2` and gal_rrec at `n256` were cut off before
+  their reruns ended, and the engine, gal_cons and gal_enc tests at their
+  builds have not run.
 - Proofs: the gal_sort slot and selection checks are proved only on a small
   instance of its core (L = 2, 8 candidates). At L = 4 with 16 candidates
   (`formal_sort_slots_l4`, `formal_sort_selection_l4`) they are not decided
@@ -379,11 +405,16 @@ and `dv/formal/known_failures.txt`.
   at least 6), which a pipeline change could break.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
-- CI time: the run on two cores (`taskset -c 0,1`) has not been measured
-  since the mutant rows were moved beside the test stage, and the earlier
-  two-core figure of 68 minutes is not valid, because that run used more
-  processor time than two cores give. The aim of 30 minutes on eight cores
-  is not shown on this six-core machine, where the last passing full run
-  took 36 minutes on four cores. Run beside the test stage, the proofs
-  overrun wall-clock bounds that they meet alone, so CI runs them one at a
-  time, and that stage (2,149 s in the passing run) is the longest chain.
+- CI time: the two-core run is over the 100-minute limit. It was stopped
+  after 110 minutes in the mutant rows, on a machine that other builds were
+  using, with its test stage at 79 minutes and formal at 83 minutes side by
+  side. The mutant rows now run only the test runs that execute their line,
+  four surviving rows are proved by Yosys scripts instead of eqy (1,740 s of
+  processor time down to 306 s), and the proofs are bounded by processor
+  time. The test stage was not cut: its single steps add up to about
+  2,500 s of processor time, and the measured stage took 3,875 s on two
+  cores and 7,160 s on six, so most of the rest is the cost of parallel
+  compiles on a loaded machine. The last full run on six cores took 26
+  minutes and about 12,600 s of processor time, against the aim of about
+  9,000 s. The aim of 30 minutes on eight cores is not shown on an idle
+  machine.
