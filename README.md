@@ -124,17 +124,19 @@ deliverable layout of the requirements, which comes after the paragraph that
 names `tests/cases/`, places the test-input folders under `dv/`. No file is
 taken from elsewhere, so there is no fixtures folder.
 
-Two full runs of `.ci/run` were made with an empty HOME and a cold build
-folder, on an 8-core machine that other builds were also using. The run of
-the final tree on six cores (`taskset -c 2-7`, `JOBS=6`) took 1,583 s (26
-minutes) and failed only in formal: test 483 passed and 0 failed with
+The last full `.ci/run` of this tree was made on all eight cores of an
+otherwise idle machine (empty HOME, fresh clone, cold build folder). It
+passed in 1,261 s (21 minutes): test 483 passed and 0 failed with
 `top.noise_time` and `top.search_noise_time` listed, coverage passed, formal
-17 passed with the two listed gal_sort tasks at L = 4, mutants-eqy proved 6
+18 passed with the two gal_sort tasks at L = 4 listed, mutants-eqy proved 6
 of 6, and mutants killed 32 of 38 rows with the other 6 proved equivalent.
-The failing proof, gal_srch's cover task, reaches its cover at step 24
-since the engine's end event comes ahead of the verdict. Its depth is now
-26, and the task alone passes (`make formal FORMAL_PROOFS=srch:cover`, 57 s).
-No full run has been made since that change.
+Its stages took, in wall and processor time: test 1,152 s and 3,896 s,
+mutants 1,182 s and 3,711 s, formal 1,257 s and 1,262 s, lint 888 s and
+294 s, elab 639 s and 260 s, mutants-eqy 272 s and 317 s, about 9,740 s in
+all. Two earlier runs shared the machine with other builds. The one on six
+cores, of the tree before gal_srch's cover depth was raised from 24 to 26,
+took 1,583 s and failed only in that cover task. The one on two cores is in
+the table below beside it.
 
 | stage | wall, 6 cores | processor, 6 cores | wall, 2 cores | processor, 2 cores |
 |---|---|---|---|---|
