@@ -416,7 +416,6 @@ and `dv/formal/known_failures.txt`.
   time. The test stage was not cut: its single steps add up to about
   2,500 s of processor time, and the measured stage took 3,875 s on two
   cores and 7,160 s on six, so most of the rest is the cost of parallel
-  compiles on a loaded machine. The last full run on six cores took 26
-  minutes and about 12,600 s of processor time, against the aim of about
-  9,000 s. The aim of 30 minutes on eight cores is not shown on an idle
-  machine.
+  compiles on a loaded machine. The last full run on eight idle cores took
+  21 minutes and about 9,740 s of processor time, against the aim of about
+  9,000 s, and a two-core run on an idle machine has not been made.
