@@ -598,9 +598,10 @@ with no hit when theta is not zero and
 Here b is the valid unflagged slot with the lowest PM, ties to the lower
 slot, B = PM\ :sub:`b` + ACC is its absolute metric and REL\ :sub:`b` its
 reliability sum. D is the number of tree positions decided so far,
-(phi + 1) * 2\ :sup:`t` for the node (t, phi) just finished, and theta is bits
-15:0 of the descriptor's threshold field, an unsigned fraction with 16
-fraction bits. Flagged paths never take part. When every valid path is
+(phi + 1) * 2\ :sup:`t` for the node (t, phi) just finished, and theta is the
+16-bit unsigned fraction (16 fraction bits) that the descriptor's threshold
+field gives the code: bits 31:16 for a code in puncturing or shortening mode
+when they are not zero, and bits 15:0 otherwise. Flagged paths never take part. When every valid path is
 flagged, the decode has already ended on its flags and the test is not
 made.
 
@@ -622,10 +623,11 @@ what the list gains by choosing among paths, and on a codeword by much less.
 The positions decided first are the least reliable channels, where a
 codeword looks much like noise, so the factor N/D raises the bar early in the
 decode and relaxes it to theta at the end. Both B and REL scale with the LLR
-magnitudes, so one threshold serves every aggregation level and LLR scale.
+magnitudes, so a threshold serves every LLR scale.
 
-The default threshold for software is 0x5600 (0.336). The RTL has no
-default and uses the descriptor's value.
+The default thresholds for software are 0x5600 (0.336) for codes in
+repetition mode and 0x5500 (0.332) for punctured and shortened codes. The
+RTL has no default and uses the descriptor's values.
 
 The RTL tests only the one slot that decides. In the cycle after a node's
 last CRC update it selects the best unflagged slot and takes its metric and

@@ -454,7 +454,7 @@ A descriptor is 64 bytes at a 64-byte aligned address.
      - 
    * - 44-47
      - threshold
-     - Abandonment threshold (DECODE, SEARCH) in bits 15:0, see below
+     - Abandonment thresholds (DECODE, SEARCH), see below
    * - 48-55
      - rnti[0..3]
      - RNTI i in bytes 48 + 2i and 49 + 2i (DECODE, SEARCH)
@@ -523,8 +523,8 @@ be 0. Reserved bytes must be 0. A field that the opcode does not use must be
      - 1 to 64
      - 0
    * - threshold
-     - bits 31:16 are 0
-     - bits 31:16 are 0
+     - any
+     - any
      - 0
    * - rnti[i], i < rnti_count
      - any
@@ -542,14 +542,30 @@ shorter than 12 bits is decoded as given, without the zero padding of TS
 Abandonment threshold
 ~~~~~~~~~~~~~~~~~~~~~
 
-Bits 15:0 of threshold hold the threshold theta of the metric abandonment
-rule of the decoder chapter, as an unsigned fraction with 16 fraction bits.
-Every decode of the job uses it. A decode ended by the rule completes
+The threshold field holds two thresholds of the metric abandonment rule of
+the decoder chapter, each an unsigned fraction with 16 fraction bits. Each
+decode of the job takes one of them by the rate-matching mode of its code:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Used by
+   * - 15:0
+     - codes in repetition mode (E >= N), and every code when bits 31:16 are 0
+   * - 31:16
+     - codes in puncturing or shortening mode (E < N), when not 0
+
+A threshold of zero disables the rule for the codes that take it, so a field
+of zero disables it for every decode. A decode ended by the rule completes
 normally and reports no hit, so a DECODE job gets hit_count 0 and a SEARCH
-job goes on with its next hypothesis. Zero disables the rule. Software
-should use the default 0x5600 (``GAL_ABANDON_DEFAULT`` in ``sw/gal_regs.h``)
-unless it has a reason to trade missed detections against decode time. A
-larger value ends fewer decodes.
+job goes on with its next hypothesis. Software should use the default
+0x55005600 (``GAL_ABANDON_DEFAULT`` in ``sw/gal_regs.h``) unless it has a
+reason to trade missed detections against decode time. A larger value ends
+fewer decodes. The punctured and shortened codes get a threshold of their
+own because at the same value they end noise-only decodes later than codes
+in repetition mode, while their error rate leaves more room (see the
+decoder chapter's figures).
 
 The candidate list of a SEARCH job is checked by the decoder after it has
 read the list. A candidate whose aggregation level is not 1, 2, 4, 8 or 16,
