@@ -7,6 +7,7 @@ FORMAL_PROOFS := sort:rule \
   srch:held srch:buffers srch:jobs srch:writes srch:cover
 FORMAL_PROOFS += sort:slots_l2
 FORMAL_PROOFS += sort:selection_l2
+FORMAL_PROOFS += sort:rule_l4 sort:bridge_l4 sort:witness_l4 sort:bound_l4 sort:row_l4 sort:count_l4
 FORMAL_PROOFS += sort:slots_l4
 FORMAL_PROOFS += sort:selection_l4
 

@@ -66,14 +66,19 @@ module gal_sort_formal
 
   typedef logic [CandCount-1:0] cand_mask_t;
   typedef logic [CandCount-1:0][MetricW-1:0] cand_metrics_t;
+  typedef logic [CandCount-1:0][CandCount-1:0] cand_matrix_t;
   typedef logic [CandCount-1:0][Groups-1:0][GroupCountW-1:0] group_count_t;
+  typedef logic [CandCount-1:0][RankW-1:0] cand_rank_t;
 
-  // valid candidates ahead of each one, by groups: a lower metric, or an equal metric and a
-  // lower index
-  function automatic group_count_t ahead_counts(input cand_mask_t valid,
+  // candidate a ahead of candidate b: a lower metric, or an equal metric and a lower index
+  function automatic logic precedes(input cand_metrics_t metric, input int a, input int b);
+    return (metric[a] < metric[b]) || ((metric[a] == metric[b]) && (a < b));
+  endfunction
+
+  // ahead[c][b]: b is a valid candidate ahead of c, from one comparison per pair
+  function automatic cand_matrix_t ahead_matrix(input cand_mask_t valid,
                                                 input cand_metrics_t metric);
-    logic [CandCount-1:0][CandCount-1:0] ahead;
-    group_count_t counts;
+    cand_matrix_t ahead;
     ahead = '0;
     for (int lo = 0; lo < CandCount; lo++) begin
       for (int hi = lo + 1; hi < CandCount; hi++) begin
@@ -83,6 +88,12 @@ module gal_sort_formal
         ahead[lo][hi] = valid[hi] && !lo_first;
       end
     end
+    return ahead;
+  endfunction
+
+  // valid candidates ahead of each one, by groups
+  function automatic group_count_t group_counts(input cand_matrix_t ahead);
+    group_count_t counts;
     for (int c = 0; c < CandCount; c++) begin
       for (int g = 0; g < Groups; g++) begin
         counts[c][g] = GroupCountW'($countones(ahead[c][g*BeatGroupSize+:BeatGroupSize]));
@@ -91,17 +102,36 @@ module gal_sort_formal
     return counts;
   endfunction
 
-  // the L lowest: fewer than L valid candidates ahead, a count below CandCount
+  // valid candidates ahead of each one, a count below CandCount
+  function automatic cand_rank_t ranks(input group_count_t counts);
+    cand_rank_t rank;
+    for (int c = 0; c < CandCount; c++) begin
+      rank[c] = '0;
+      for (int g = 0; g < Groups; g++) rank[c] = rank[c] + RankW'(counts[c][g]);
+    end
+    return rank;
+  endfunction
+
+  // the L lowest: fewer than L valid candidates ahead
   function automatic cand_mask_t lowest(input cand_mask_t valid, input group_count_t counts,
                                         input logic [ListLogSizeW-1:0] list_log2);
+    cand_rank_t rank;
     cand_mask_t keep;
+    rank = ranks(counts);
     for (int c = 0; c < CandCount; c++) begin
-      logic [RankW-1:0] rank;
-      rank = '0;
-      for (int g = 0; g < Groups; g++) rank = rank + RankW'(counts[c][g]);
-      keep[c] = valid[c] && ({1'b0, rank} < ((RankW + 1)'(1) << list_log2));
+      keep[c] = valid[c] && ({1'b0, rank[c]} < ((RankW + 1)'(1) << list_log2));
     end
     return keep;
+  endfunction
+
+  // candidates in a mask, counted by groups
+  function automatic logic [RankW:0] mask_count(input cand_mask_t mask);
+    logic [RankW:0] count;
+    count = '0;
+    for (int g = 0; g < Groups; g++) begin
+      count = count + (RankW + 1)'($countones(mask[g*BeatGroupSize+:BeatGroupSize]));
+    end
+    return count;
   endfunction
 
   // the rule applied to every input set, carried with each stage's own enable
@@ -147,7 +177,7 @@ module gal_sort_formal
       metric_s1    <= node_sort_cand_metric;
       list_log2_s1 <= node_sort_list_log2;
       node_last_s1 <= node_sort_node_last;
-      counts_s1    <= ahead_counts(node_sort_cand_mask, node_sort_cand_metric);
+      counts_s1    <= group_counts(ahead_matrix(node_sort_cand_mask, node_sort_cand_metric));
     end
     if (u_dut.valid_s1) begin
       valid_s2        <= valid_s1;
@@ -167,22 +197,228 @@ module gal_sort_formal
     end
   end
 
+  // each group of lemmas below is asserted by one task and assumed by the tasks that rest on
+  // it, as the defines of each task select. A lemma holds in every reachable state once its
+  // own task passes, so assuming it elsewhere leaves out no input sequence.
 `ifdef GAL_SORT_RULE
+  `define gal_sort_rule_check assert
+`elsif GAL_SORT_RULE_ASSUMED
+  `define gal_sort_rule_check assume
+`endif
+`ifdef GAL_SORT_BRIDGE
+  `define gal_sort_bridge_check assert
+`elsif GAL_SORT_BRIDGE_ASSUMED
+  `define gal_sort_bridge_check assume
+`endif
+`ifdef GAL_SORT_WITNESS
+  `define gal_sort_witness_check assert
+`elsif GAL_SORT_WITNESS_ASSUMED
+  `define gal_sort_witness_check assume
+`endif
+`ifdef GAL_SORT_BOUND
+  `define gal_sort_bound_check assert
+`elsif GAL_SORT_BOUND_ASSUMED
+  `define gal_sort_bound_check assume
+`endif
+`ifdef GAL_SORT_ROW
+  `define gal_sort_row_check assert
+`elsif GAL_SORT_ROW_ASSUMED
+  `define gal_sort_row_check assume
+`endif
+`ifdef GAL_SORT_COUNT
+  `define gal_sort_count_check assert
+`elsif GAL_SORT_COUNT_ASSUMED
+  `define gal_sort_count_check assume
+`endif
+
+  // a task with GAL_SORT_FREE_STAGE2 runs one step and checks its stage-2 lemmas at step 0,
+  // where the stage-2 registers hold any value. It thus proves them for every stage-2 state
+  // that meets its assumptions, reachable or not.
+`ifdef GAL_SORT_FREE_STAGE2
+  `define gal_sort_stage2_valid 1'b1
+`else
+  `define gal_sort_stage2_valid (!init_q && u_dut.valid_s2)
+`endif
+
+`ifdef gal_sort_rule_check
   // every stage holds its set and the rule's results for it
   always_comb begin
     if (!init_q && u_dut.valid_s1) begin
-      assert (u_dut.cand_valid_s1 == valid_s1);
-      assert (u_dut.cand_metric_s1 == metric_s1);
-      assert (u_dut.list_log2_s1 == list_log2_s1);
-      assert (u_dut.node_last_s1 == node_last_s1);
-      assert (u_dut.beat_count_s1 == counts_s1);
+      `gal_sort_rule_check (u_dut.cand_valid_s1 == valid_s1);
+      `gal_sort_rule_check (u_dut.cand_metric_s1 == metric_s1);
+      `gal_sort_rule_check (u_dut.list_log2_s1 == list_log2_s1);
+      `gal_sort_rule_check (u_dut.node_last_s1 == node_last_s1);
+      `gal_sort_rule_check (u_dut.beat_count_s1 == counts_s1);
     end
     if (!init_q && u_dut.valid_s2) begin
-      assert (u_dut.cand_metric_s2 == metric_s2);
-      assert (u_dut.node_last_s2 == node_last_s2);
-      assert (u_dut.cand_surv_s2 == keep_s2);
-      assert (u_dut.group_surv_s2 == group_keep_s2);
-      assert (u_dut.group_prefix_s2 == group_before_s2);
+      `gal_sort_rule_check (u_dut.cand_metric_s2 == metric_s2);
+      `gal_sort_rule_check (u_dut.node_last_s2 == node_last_s2);
+      `gal_sort_rule_check (u_dut.cand_surv_s2 == keep_s2);
+      `gal_sort_rule_check (u_dut.group_surv_s2 == group_keep_s2);
+      `gal_sort_rule_check (u_dut.group_prefix_s2 == group_before_s2);
+    end
+  end
+`endif
+
+  // the rule applied again to the stage-2 set, and the metric the core takes as its minimum
+  cand_matrix_t set_ahead_s2;
+  cand_rank_t set_rank_s2;
+  cand_mask_t set_keep_s2;
+  cand_mask_t set_out_s2;
+  logic [MetricW-1:0] set_min_s2;
+  logic [RankW:0] list_size_s2;
+
+  always_comb begin
+    set_ahead_s2 = ahead_matrix(valid_s2, metric_s2);
+    set_rank_s2  = ranks(group_counts(set_ahead_s2));
+    set_keep_s2  = lowest(valid_s2, group_counts(set_ahead_s2), list_log2_s2);
+    set_out_s2   = valid_s2 & ~set_keep_s2;
+    list_size_s2 = (RankW + 1)'(1) << list_log2_s2;
+    set_min_s2   = '0;
+    for (int c = 0; c < CandCount; c++) begin
+      set_min_s2 = set_min_s2 | (metric_s2[c] & {MetricW{valid_s2[c] && set_rank_s2[c] == '0}});
+    end
+  end
+
+`ifdef gal_sort_bridge_check
+  always_comb begin
+    if (`gal_sort_stage2_valid) begin
+      `gal_sort_bridge_check (list_log2_s2 <= ListLogSizeW'($clog2(ListSize)));
+      `gal_sort_bridge_check (keep_s2 == set_keep_s2);
+      `gal_sort_bridge_check (u_dut.min_metric_s2 == set_min_s2);
+    end
+  end
+`endif
+
+  // three witnesses: the last survivor, the first valid candidate left out, and the first
+  // valid candidate
+  logic [SourceW-1:0] last_keep_s2;
+  logic [SourceW-1:0] first_out_s2;
+  logic [SourceW-1:0] first_valid_s2;
+  logic last_keep_ok_s2;
+  logic first_out_ok_s2;
+  logic first_valid_ok_s2;
+
+  always_comb begin
+    logic keep_seen;
+    logic out_seen;
+    logic valid_seen;
+    keep_seen = 1'b0;
+    out_seen = 1'b0;
+    valid_seen = 1'b0;
+    last_keep_s2 = '0;
+    first_out_s2 = '0;
+    first_valid_s2 = '0;
+    for (int c = 0; c < CandCount; c++) begin
+      if (set_keep_s2[c] && (!keep_seen || precedes(metric_s2, int'(last_keep_s2), c))) begin
+        last_keep_s2 = SourceW'(c);
+        keep_seen = 1'b1;
+      end
+      if (set_out_s2[c] && (!out_seen || precedes(metric_s2, c, int'(first_out_s2)))) begin
+        first_out_s2 = SourceW'(c);
+        out_seen = 1'b1;
+      end
+      if (valid_s2[c] && (!valid_seen || precedes(metric_s2, c, int'(first_valid_s2)))) begin
+        first_valid_s2 = SourceW'(c);
+        valid_seen = 1'b1;
+      end
+    end
+
+    last_keep_ok_s2 = (set_keep_s2 == '0) || set_keep_s2[last_keep_s2];
+    first_out_ok_s2 = (set_out_s2 == '0) || set_out_s2[first_out_s2];
+    first_valid_ok_s2 = (valid_s2 == '0) || valid_s2[first_valid_s2];
+    for (int c = 0; c < CandCount; c++) begin
+      if (set_keep_s2[c] && c != int'(last_keep_s2) &&
+          !precedes(metric_s2, c, int'(last_keep_s2))) begin
+        last_keep_ok_s2 = 1'b0;
+      end
+      if (set_out_s2[c] && c != int'(first_out_s2) &&
+          !precedes(metric_s2, int'(first_out_s2), c)) begin
+        first_out_ok_s2 = 1'b0;
+      end
+      if (valid_s2[c] && c != int'(first_valid_s2) &&
+          !precedes(metric_s2, int'(first_valid_s2), c)) begin
+        first_valid_ok_s2 = 1'b0;
+      end
+    end
+  end
+
+`ifdef gal_sort_witness_check
+  always_comb begin
+    if (`gal_sort_stage2_valid) begin
+      `gal_sort_witness_check (last_keep_ok_s2);
+      `gal_sort_witness_check (first_out_ok_s2);
+      `gal_sort_witness_check (first_valid_ok_s2);
+    end
+  end
+`endif
+
+  // at most L survivors, and with a candidate left out they are exactly those ahead of the
+  // first one left out
+  logic [RankW:0] keep_count_s2;
+  logic keep_bound_ok_s2;
+  logic keep_row_ok_s2;
+
+  always_comb begin
+    keep_count_s2 = mask_count(set_keep_s2);
+    keep_bound_ok_s2 = keep_count_s2 <= list_size_s2;
+    keep_row_ok_s2 = (set_out_s2 == '0) || (set_ahead_s2[first_out_s2] == set_keep_s2);
+  end
+
+`ifdef gal_sort_bound_check
+  always_comb begin
+    if (`gal_sort_stage2_valid) begin
+      `gal_sort_bound_check (keep_bound_ok_s2);
+    end
+  end
+`endif
+
+`ifdef gal_sort_row_check
+  always_comb begin
+    if (`gal_sort_stage2_valid) begin
+      `gal_sort_row_check (keep_row_ok_s2);
+    end
+  end
+`endif
+
+  // the survivor count min(L, valid candidates), every survivor ahead of every valid candidate
+  // left out, and the minimum the lowest survivor metric
+  logic [RankW:0] set_keep_total_s2;
+  logic [RankW:0] set_valid_total_s2;
+  logic keep_count_ok_s2;
+  logic keep_first_ok_s2;
+  logic [MetricW-1:0] keep_min_s2;
+  logic keep_min_ok_s2;
+
+  always_comb begin
+    set_keep_total_s2 = '0;
+    set_valid_total_s2 = '0;
+    keep_min_s2 = '1;
+    for (int c = 0; c < CandCount; c++) begin
+      set_keep_total_s2 = set_keep_total_s2 + (RankW + 1)'(set_keep_s2[c]);
+      set_valid_total_s2 = set_valid_total_s2 + (RankW + 1)'(valid_s2[c]);
+      if (set_keep_s2[c] && metric_s2[c] < keep_min_s2) keep_min_s2 = metric_s2[c];
+    end
+    keep_count_ok_s2 = set_keep_total_s2 ==
+        ((set_valid_total_s2 < list_size_s2) ? set_valid_total_s2 : list_size_s2);
+
+    keep_first_ok_s2 = 1'b1;
+    for (int a = 0; a < CandCount; a++) begin
+      for (int b = 0; b < CandCount; b++) begin
+        if (set_keep_s2[a] && set_out_s2[b] && !precedes(metric_s2, a, b)) begin
+          keep_first_ok_s2 = 1'b0;
+        end
+      end
+    end
+    keep_min_ok_s2 = (set_keep_s2 == '0) || (set_min_s2 == keep_min_s2);
+  end
+
+`ifdef gal_sort_count_check
+  always_comb begin
+    if (`gal_sort_stage2_valid) begin
+      `gal_sort_count_check (keep_count_ok_s2);
+      `gal_sort_count_check (keep_first_ok_s2);
+      `gal_sort_count_check (keep_min_ok_s2);
     end
   end
 `endif
@@ -236,8 +472,7 @@ module gal_sort_formal
     chosen_best = 1'b1;
     for (int a = 0; a < CandCount; a++) begin
       for (int b = 0; b < CandCount; b++) begin
-        if (chosen[a] && valid_out[b] && !chosen[b] &&
-            !((metric_out[a] < metric_out[b]) || ((metric_out[a] == metric_out[b]) && (a < b)))) begin
+        if (chosen[a] && valid_out[b] && !chosen[b] && !precedes(metric_out, a, b)) begin
           chosen_best = 1'b0;
         end
       end
