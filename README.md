@@ -392,12 +392,12 @@ and `dv/formal/known_failures.txt`.
   in part: gal_crc at `list2` and gal_rrec at `n256` were cut off before
   their reruns ended, and the engine, gal_cons and gal_enc tests at their
   builds have not run.
-- Proofs: the gal_sort slot and selection checks are proved only on a small
-  instance of its core (L = 2, 8 candidates). At L = 4 with 16 candidates
-  (`formal_sort_slots_l4`, `formal_sort_selection_l4`) they are not decided
-  in their 120 s bounds, and at the package sizes they are not proved at
-  all (`dv/formal/README.md`). The same properties are checked in
-  simulation by gal_sort_chk. The gal_dma_rd release and data proofs are
+- Proofs: the gal_sort slot and selection checks are proved only on two
+  small instances of its core, L = 2 with 8 candidates and L = 4 with 16
+  candidates and 4-bit metrics. At L = 4 they rest on a chain of lemma tasks
+  whose lemmas gal_sort_chk does not assert, and at the package sizes they
+  are not proved at all (`dv/formal/README.md`). The same properties are
+  checked in simulation by gal_sort_chk. The gal_dma_rd release and data proofs are
   bounded at depth 10, which reaches a full read buffer but not eight reads
   open at once.
 - Coverage: lines and branch arms that no test reaches are listed in

@@ -17,15 +17,25 @@ assertions, because Yosys takes no SVA implications. The same properties are
 concurrent assertions in the unit's bound checker in `dv/chk/`, so the unit
 testbenches check them in simulation too. A helper invariant that a proof
 needs for its induction step is asserted in the same way, in the wrapper and
-in the checker.
+in the checker. The lemmas of the gal_sort tasks at L = 4 are the exception.
+They are stated in the wrapper only, and gal_sort_chk has no assertion for
+them.
 
 ## Proofs
 
 | task | mode, depth | engine | properties |
 |---|---|---|---|
 | `sort:rule` | k-induction, 5 | smtbmc yices | each stage holds the valid bits, metrics, list size and `node_last` of the candidate set taken one and two stages earlier, the first stage holds for every candidate the count of valid candidates ahead of it (lower metric, or equal metric and lower index) in each group of `BeatGroupSize`, the second stage keeps exactly the valid candidates with fewer than L valid candidates ahead along with their count in each group and ahead of each candidate within its group, and the output is valid exactly `SortLatency` cycles after its input with `node_last` passed through |
-| `sort:slots_l2`, `sort:slots_l4` | BMC, 5 | smtbmc yices | at the output of the small instance, every survivor is a valid candidate kept by the rule, the survivors are in ascending candidate order and packed from slot 0, each metric is its candidate metric minus `min_metric`, and the output is valid exactly `SortLatency` cycles after its input with `node_last` passed through |
-| `sort:selection_l2`, `sort:selection_l4` | BMC, 5 | smtbmc yices | at the output of the small instance, the survivor count is min(L, valid candidates), every survivor is ahead of every valid candidate left out, `min_metric` is the lowest survivor metric, and the output is valid exactly `SortLatency` cycles after its input with `node_last` passed through |
+| `sort:slots_l2` | BMC, 5 | smtbmc yices | at the output of the small instance, every survivor is a valid candidate kept by the rule, the survivors are in ascending candidate order and packed from slot 0, each metric is its candidate metric minus `min_metric`, and the output is valid exactly `SortLatency` cycles after its input with `node_last` passed through |
+| `sort:selection_l2` | BMC, 5 | smtbmc yices | at the output of the small instance, the survivor count is min(L, valid candidates), every survivor is ahead of every valid candidate left out, `min_metric` is the lowest survivor metric, and the output is valid exactly `SortLatency` cycles after its input with `node_last` passed through |
+| `sort:rule_l4` | k-induction, 5 | smtbmc yices | the properties of `sort:rule` on the `_l4` instance |
+| `sort:bridge_l4` | BMC, 4 | smtbmc bitwuzla | while stage 2 is valid, the list is at most L, the survivors carried by the wrapper are those of the rule applied again to the stage-2 set, and the core's `min_metric_s2` is the OR of the metrics of the valid candidates with none ahead, formed from the stage-2 set as the core forms it from stage 1 |
+| `sort:witness_l4` | free stage 2, 1 | abc bmc3 | for any stage-2 set, every survivor is ahead of the last survivor (`last_keep_s2`) or is that one, every valid candidate left out is behind the first one left out (`first_out_s2`) or is that one, and every valid candidate is behind the first valid candidate (`first_valid_s2`) or is that one |
+| `sort:bound_l4` | free stage 2, 1 | abc bmc3 | for any stage-2 set, there are at most L survivors |
+| `sort:row_l4` | free stage 2, 1 | smtbmc bitwuzla | for any stage-2 set with a valid candidate left out, the survivors are exactly the valid candidates ahead of the first one left out |
+| `sort:count_l4` | free stage 2, 1 | smtbmc bitwuzla | for any stage-2 set, the survivor count is min(L, valid candidates), every survivor is ahead of every valid candidate left out, and the OR of the metrics of the valid candidates with none ahead is the lowest survivor metric |
+| `sort:slots_l4` | BMC, 5 | abc bmc3 | the properties of `sort:slots_l2` on the `_l4` instance |
+| `sort:selection_l4` | BMC, 5 | abc bmc3 | the properties of `sort:selection_l2` on the `_l4` instance |
 | `dma_rd:flight` | BMC, 12 | abc bmc3 | reads open on the bus, counted from the AR and R handshakes, plus a pending `arvalid`, never exceed 8 |
 | `dma_rd:issue` | BMC, 11 | abc bmc3 | a read is issued only into pages no other read holds, and claims two distinct pages for a burst of more than 8 beats |
 | `dma_rd:address` | BMC, 10 | abc bmc3 | each AR carries the first page of a claim of its own as its id, with `arlen` + 1 equal to the claimed beats, and goes out once |
@@ -55,20 +65,25 @@ tasks took 129 s (held), 180 s (buffers), 5 s (jobs), 133 s (writes) and 43 s
 (cover). The gal_dma_rd release and data tasks took 59 s and 94 s, and every other
 gal_dma_rd and gal_host task 7 s to 25 s.
 
-The gal_sort tasks were also run one after another on one core (`taskset -c
-7 make formal FORMAL_JOBS=1 FORMAL_PROOFS="sort:rule sort:slots_l2
-sort:selection_l2 sort:slots_l4 sort:selection_l4"`), which other jobs were
-using at the same time, so their wall times are several times their
-processor times. The processor time of a task that reaches its bound is not
-recorded.
+The gal_sort tasks were also run one at a time, each in its own run
+(`make formal FORMAL_JOBS=1 FORMAL_PROOFS=sort:<task>` under `/usr/bin/time`),
+on a machine whose other cores were busy with other jobs, so their wall times
+are up to three times their processor times. The processor time below is
+user and system time of the whole run, including elaboration.
 
 | task | wall time | processor time |
 |---|---|---|
-| `sort:rule` | 307 s | 80 s |
-| `sort:slots_l2` | 19 s | 2 s |
-| `sort:selection_l2` | 332 s | 55 s |
-| `sort:slots_l4` | 123 s, bound reached | not recorded |
-| `sort:selection_l4` | 206 s, bound reached | not recorded |
+| `sort:rule` | 254 s | 110 s |
+| `sort:slots_l2` | 3 s | 3 s |
+| `sort:selection_l2` | 49 s | 48 s |
+| `sort:rule_l4` | 18 s | 10 s |
+| `sort:bridge_l4` | 54 s | 23 s |
+| `sort:witness_l4` | 47 s | 26 s |
+| `sort:bound_l4` | 71 s | 26 s |
+| `sort:row_l4` | 21 s | 14 s |
+| `sort:count_l4` | 61 s | 58 s |
+| `sort:slots_l4` | 26 s | 25 s |
+| `sort:selection_l4` | 58 s | 48 s |
 
 The gal_srch job count is unbounded. Its helper invariants tie the open jobs
 to the job table, so the induction step closes at step 2 of 3.
@@ -84,9 +99,10 @@ package values as defaults.
 | `MetricW` | `PmW` (12) | metric width |
 | `BeatGroupSize` | 8 | candidates counted together in stage 1 |
 
-The rule task runs at the default sizes. The wrapper carries the rule's own
-results for each input set through registers with the stage enables of the
-core, so that each stage is compared with the rule one step at a time.
+The rule task runs at the default sizes, and `rule_l4` runs it again on the
+`_l4` instance below. The wrapper carries the rule's own results for each
+input set through registers with the stage enables of the core, so that each
+stage is compared with the rule one step at a time.
 
 The slot and selection tasks run on two small instances, each with four
 groups of candidates as at full size.
@@ -111,14 +127,60 @@ gal_sort is covered by the rule task and by gal_sort_chk in simulation
 gives a list of at most `ListSize`, which always holds at the package sizes, and
 gal_sort_chk asserts it.
 
-The `_l4` tasks are known failures. Both need the survivor count to stay
-within L, a counting argument over 16 candidates. Run outside `make formal`
-at the same depth, the slot task was still open after 19 minutes of
-processor time with yices, and the selection task after 17 minutes with
-yices and 9 minutes with bitwuzla. With 12-bit metrics the slot task was
-still open after 12 minutes with yices. An earlier run of both tasks with 16
-candidates and 4-bit metrics, in a copy of the package, was still open after
-300 s with bitwuzla.
+BMC of the whole pipeline does not decide the `_l4` slot and selection
+tasks, because both need the survivor count to stay within L, a counting
+argument over 16 candidates. At depth 5 the slot task was still open after
+19 minutes of processor time with yices, and after 300 s each with boolector,
+abc bmc3 and abc pdr, and the selection task after 17 minutes with yices and
+9 minutes with bitwuzla. With 12-bit metrics the slot task was still open
+after 12 minutes with yices.
+
+The `_l4` tasks therefore split the proof into groups of lemmas. Each group
+is asserted by exactly one task and assumed by the tasks that rest on it. A
+define per group selects this in the wrapper: `GAL_SORT_<GROUP>` asserts the
+group and `GAL_SORT_<GROUP>_ASSUMED` assumes it.
+
+| task | asserts | assumes |
+|---|---|---|
+| `sort:rule_l4` | `RULE`: the stage contents of `sort:rule` | nothing |
+| `sort:bridge_l4` | `BRIDGE`: the list size, survivors and minimum at stage 2 | `RULE` |
+| `sort:witness_l4` | `WITNESS`: the three witnesses | `BRIDGE` |
+| `sort:bound_l4` | `BOUND`: at most L survivors | `BRIDGE`, `WITNESS` |
+| `sort:row_l4` | `ROW`: the survivors are those ahead of the first candidate left out | `BRIDGE`, `WITNESS`, `BOUND` |
+| `sort:count_l4` | `COUNT`: the count, the order and the minimum of the survivors | `BRIDGE`, `WITNESS`, `BOUND`, `ROW` |
+| `sort:slots_l4` | the slot properties | `RULE`, `BRIDGE`, `COUNT` |
+| `sort:selection_l4` | the selection properties | `RULE`, `BRIDGE`, `COUNT` |
+
+No group rests on itself or on a later one. `RULE` and `BRIDGE` are assumed
+under the same stage valid bits under which they are proved. The other
+groups are proved for every stage-2 state that meets `BRIDGE` (below), so
+for every reachable state with stage 2 valid, and the pipeline tasks assume
+them only while stage 2 is valid. A lemma thus holds wherever it is assumed
+once its task passes, and no assumption leaves out an input sequence. The
+slot and selection statements at L = 4 with 16 candidates are proved when
+all eight tasks pass, and every one of them is in `make formal`, which fails
+if any does not pass. The output properties of `slots_l4` and `selection_l4`
+are those of the `_l2` tasks, and none is weakened. The abc engines do not
+check that the assumptions of a task can be met, but every assumed lemma
+holds in the reachable states, so no assumption rules out every run.
+
+The witness, bound, row and count tasks check the rule alone, applied again
+to the stage-2 set (`set_keep_s2` and the other `set_` signals).
+`GAL_SORT_FREE_STAGE2` checks their lemmas at step 0 of a run of one step,
+where the stage-2 registers of the wrapper are not yet loaded and hold any
+value, so such a task proves its lemmas for every stage-2 set that meets its
+assumptions. The bridge task ties this to the survivors carried through the
+pipeline and to the core's own minimum.
+
+The witnesses turn the counting argument into subset arguments that the
+solvers settle. The survivors other than the last survivor are all ahead of
+it, and fewer than L valid candidates are ahead of a survivor, so there are
+at most L survivors. Every valid candidate ahead of the first candidate left
+out is a survivor, and at least L are ahead of it, so with at most L
+survivors they are exactly the survivors. The survivor count and the order
+of survivors before the candidates left out follow from these two lemmas,
+and the minimum from the first valid candidate, the only one with none
+ahead.
 
 The slot and selection properties are not proved at the package sizes.
 Both rest on the survivor count being min(L, valid candidates), a counting
@@ -127,7 +189,8 @@ argument over 32 candidates that k-induction with yices did not settle in
 valid candidate left out as witnesses, and bound the count ahead of each one
 in every group of eight, were not decided either. Bitwuzla left the whole set
 open after six minutes, and yices left the first witness lemma alone open
-after 400 s.
+after 400 s. The split of the `_l4` tasks, with the lemmas checked on a free
+stage 2, has not been tried at the package sizes.
 
 ## Bounds
 
@@ -141,7 +204,9 @@ on the inputs of the three cycles before. The wrapper's own registers follow
 the same enables. An assertion in any cycle n of 4 or more is thus evaluated
 as in step 4 of a run that is reset in step 0 and given, in steps 1 to 3,
 the inputs of the three cycles before n. Steps 0 to 4 are exactly the steps
-that depth 5 checks.
+that depth 5 checks. The bridge task asserts only on stage 2, which holds the
+set taken two cycles earlier, so depth 4 covers it by the same argument. The
+tasks with a free stage 2 need no reset and check one step.
 
 The cover tasks show what the depth reaches. In gal_dma_rd, a released page
 is claimed again at cycle 6, every page is busy at cycle 9, and 8 reads are
