@@ -63,7 +63,11 @@ slot and selection tasks, which the small-instance tasks have replaced, spent
 their full bounds (244 s), and gal_sort's rule proof took 119 s. The gal_srch
 tasks took 129 s (held), 180 s (buffers), 5 s (jobs), 133 s (writes) and 43 s
 (cover). The gal_dma_rd release and data tasks took 59 s and 94 s, and every other
-gal_dma_rd and gal_host task 7 s to 25 s.
+gal_dma_rd and gal_host task 7 s to 25 s. With the gal_sort tasks at L = 4
+split into their lemma chain, `make formal FORMAL_JOBS=2` passed all 26 tasks
+in 837 s of wall time and 1,256 s of processor time, on a machine whose other
+cores were busy. In that run `sort:count_l4` took 72 s of processor time, the
+most of the `_l4` tasks.
 
 The gal_sort tasks were also run one at a time, each in its own run
 (`make formal FORMAL_JOBS=1 FORMAL_PROOFS=sort:<task>` under `/usr/bin/time`),
