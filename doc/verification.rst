@@ -214,12 +214,13 @@ table, and the other gal_dma_rd, gal_host and gal_srch tasks are bounded at
 the depths given there. Each property and each helper invariant is also a
 concurrent assertion in the unit's bound checker. A task passes only on its
 own ``DONE (PASS)`` line. Tasks named in ``dv/formal/known_failures.txt`` are
-reported without failing the target. In the last run of ``make formal`` (267 s
-of wall time, four jobs) 16 tasks passed, and the two listed ones, the
-gal_sort slot and selection checks at full size, ran out of their 120 s
-bounds. The small-instance tasks have replaced those two. At L = 2 both are
-decided, by BMC runs of depth 5 that cover every input sequence because
-gal_sort is a feed-forward pipeline, and at L = 4 both are listed.
+reported without failing the target, and the file lists none today. At L = 2
+the slot and selection tasks are BMC runs of depth 5, which cover every input
+sequence because gal_sort is a feed-forward pipeline. At L = 4 they rest on a
+chain of lemma tasks, each proved alone and assumed only by the tasks after
+it. The lemmas are properties of the formal wrapper and have no concurrent
+assertions in gal_sort_chk. The last run of ``make formal`` (``FORMAL_JOBS=2``)
+passed all 26 tasks in 837 s of wall time and 1,256 s of processor time.
 
 Mutants
 -------
