@@ -539,7 +539,7 @@ package gal_pkg;
     logic [DciAW-1:0] size1;
     logic [CceCountW-1:0] cce_count;
     logic [CandListCountW-1:0] cand_count;
-    logic [AbandonW-1:0] threshold;
+    logic [ThresholdW-1:0] threshold;
     logic [RingIdxW-1:0] ring;
   } gal_srch_job_t;
 

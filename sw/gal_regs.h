@@ -132,9 +132,20 @@ struct gal_cpl {
 #define GAL_CPL_RING_MASK  0x03u
 #define GAL_CPL_PHASE      0x80u
 
-/* abandonment threshold, 16 fraction bits in bits 15:0 of gal_desc.threshold, 0 disables */
-#define GAL_ABANDON_MASK    0x0000FFFFu
-#define GAL_ABANDON_DEFAULT 0x00005600u
+/*
+ * abandonment thresholds in gal_desc.threshold, each with 16 fraction bits. Bits 15:0 serve
+ * codes in repetition mode (E >= N), and bits 31:16 punctured and shortened codes (E < N).
+ * When bits 31:16 are 0, bits 15:0 serve every code. A threshold of 0 disables the rule.
+ */
+#define GAL_ABANDON_REPETITION_MASK     0x0000FFFFu
+#define GAL_ABANDON_REPETITION_SHIFT    0u
+#define GAL_ABANDON_PUNCTURED_MASK      0xFFFF0000u
+#define GAL_ABANDON_PUNCTURED_SHIFT     16u
+#define GAL_ABANDON_REPETITION_DEFAULT  0x5600u
+#define GAL_ABANDON_PUNCTURED_DEFAULT   0x5500u
+#define GAL_ABANDON_DEFAULT \
+    ((GAL_ABANDON_PUNCTURED_DEFAULT << GAL_ABANDON_PUNCTURED_SHIFT) | \
+     (GAL_ABANDON_REPETITION_DEFAULT << GAL_ABANDON_REPETITION_SHIFT))
 
 #define GAL_DESC_BYTES 64u
 #define GAL_CAND_BYTES 4u

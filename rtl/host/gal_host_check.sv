@@ -48,7 +48,6 @@ module gal_host_check
     logic cand_count_zero;
     logic cand_count_ok;
     logic threshold_zero;
-    logic threshold_ok;
     logic uci_small;
     logic [LenW-1:0] uci_segment_bits;
     logic [LenW-1:0] uci_segment_e;
@@ -116,7 +115,6 @@ module gal_host_check
     flags_d.cand_count_ok = (check_desc.cand_count >= 16'd1) &&
         (check_desc.cand_count <= 16'(CandListMax));
     flags_d.threshold_zero = (check_desc.threshold == '0);
-    flags_d.threshold_ok = (check_desc.threshold[ThresholdW-1:AbandonW] == '0);
 
     // uci segmentation, a divide by two is a shift
     flags_d.uci_small = (check_desc.a_len <= UciSmallMax);
@@ -132,13 +130,11 @@ module gal_host_check
 
   assign decode_bad = flags_q.list_bad || flags_q.rnti_count_bad || flags_q.rnti_unused_bad ||
       !flags_q.src_align16 || !flags_q.dst_align32 || !flags_q.cand_zero || !flags_q.dci_e_ok ||
-      !flags_q.dci_a_ok || !flags_q.size1_zero || !flags_q.cce_zero || !flags_q.cand_count_zero ||
-      !flags_q.threshold_ok;
+      !flags_q.dci_a_ok || !flags_q.size1_zero || !flags_q.cce_zero || !flags_q.cand_count_zero;
 
   assign search_bad = flags_q.list_bad || flags_q.rnti_count_bad || flags_q.rnti_unused_bad ||
       !flags_q.src_align128 || !flags_q.dst_align32 || !flags_q.cand_align16 || !flags_q.e_zero ||
-      !flags_q.dci_a_ok || !flags_q.size1_ok || !flags_q.cce_ok || !flags_q.cand_count_ok ||
-      !flags_q.threshold_ok;
+      !flags_q.dci_a_ok || !flags_q.size1_ok || !flags_q.cce_ok || !flags_q.cand_count_ok;
 
   assign encode_bad = flags_q.list_nonzero || flags_q.rnti_count_nonzero || flags_q.rnti_nonzero ||
       !flags_q.src_align16 || !flags_q.dst_align16 || !flags_q.cand_zero || !flags_q.uci_a_ok ||

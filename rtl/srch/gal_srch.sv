@@ -137,7 +137,7 @@ module gal_srch
     job_new.size1      = host_srch_job.desc.size1[DciAW-1:0];
     job_new.cce_count  = host_srch_job.desc.cce_count[CceCountW-1:0];
     job_new.cand_count = host_srch_job.desc.cand_count[CandListCountW-1:0];
-    job_new.threshold  = host_srch_job.desc.threshold[AbandonW-1:0];
+    job_new.threshold  = host_srch_job.desc.threshold;
     job_new.ring       = host_srch_job.ring;
   end
 

@@ -111,6 +111,7 @@ module gal_srch_front
   logic          [             1:0] addr_step_q;
   logic                             addr_carry_q;
   logic          [     CceIdxW-1:0] addr_low_q;
+  logic          [    AbandonW-1:0] code_threshold;
   // verilator lint_off UNUSEDSIGNAL
   gal_srch_job_t                    code_job;
   // verilator lint_on UNUSEDSIGNAL
@@ -120,6 +121,7 @@ module gal_srch_front
   gal_srch_hyp_t                    ready_hyp_q;
   gal_code_rsp_t                    ready_rsp_q;
   logic          [    AxiAddrW-1:0] ready_gather_addr_q;
+  logic          [    AbandonW-1:0] ready_threshold_q;
   // verilator lint_off UNUSEDSIGNAL
   gal_srch_job_t                    ready_job;
   // verilator lint_on UNUSEDSIGNAL
@@ -310,6 +312,16 @@ module gal_srch_front
     end
   end
 
+  // threshold of the code, chosen as the hypothesis moves to the issue stage so that the issue
+  // itself only copies it
+  always_comb begin
+    code_threshold = code_job.threshold[AbandonW-1:0];
+    if ((code_rsp_q.mode != RM_REPETITION) &&
+        (code_job.threshold[ThresholdW-1:AbandonW] != '0)) begin
+      code_threshold = code_job.threshold[ThresholdW-1:AbandonW];
+    end
+  end
+
   // pair issue
   assign ready_job = job_table[ready_hyp_q.job];
   assign ready_drop = ready_full_q && (job_stop[ready_hyp_q.job] || !ready_rsp_q.valid_code);
@@ -326,6 +338,7 @@ module gal_srch_front
       ready_hyp_q               <= '0;
       ready_rsp_q               <= '0;
       ready_gather_addr_q       <= '0;
+      ready_threshold_q         <= '0;
       tag_q                     <= '0;
       srch_dma_gather_req_valid <= 1'b0;
       srch_dma_gather_req       <= '0;
@@ -339,6 +352,7 @@ module gal_srch_front
         ready_hyp_q         <= code_hyp_q;
         ready_rsp_q         <= code_rsp_q;
         ready_gather_addr_q <= code_gather_addr_q;
+        ready_threshold_q   <= code_threshold;
       end else if (ready_drop || ready_issue) begin
         ready_full_q <= 1'b0;
       end
@@ -379,7 +393,7 @@ module gal_srch_front
         srch_cons_build.ctx.rnti       <= ready_job.rnti;
         srch_cons_build.ctx.rnti_count <= ready_job.rnti_count;
         srch_cons_build.ctx.list_log2  <= ready_job.list_log2;
-        srch_cons_build.ctx.threshold  <= ready_job.threshold;
+        srch_cons_build.ctx.threshold  <= ready_threshold_q;
         srch_cons_build.ctx.node_count <= '0;
       end
     end

@@ -576,7 +576,7 @@ module gal_host_tb;
     e = d.e_len;
     ok = (d.reserved_3 == 0) && (d.reserved_42 == 0) && (d.reserved_56 == 0) &&
         (d.src_addr[63:40] == 0) && (d.dst_addr[63:40] == 0) && (d.cand_addr[63:40] == 0) &&
-        ((d.opcode == 8'd3) ? (d.threshold == 0) : (d.threshold[31:16] == 0));
+        ((d.opcode != 8'd3) || (d.threshold == 0));
     for (int i = 0; i < 4; i++) begin
       if (i >= int'(d.rnti_count) && d.rnti[i] != 0) ok = 0;
     end
@@ -751,6 +751,9 @@ module gal_host_tb;
     d = decode_desc(14, 40, 200);
     d.threshold = 32'h0001_5600;
     cases.push_back(d);
+    d = decode_desc(14, 40, 200);
+    d.threshold = 32'h8000_0000;
+    cases.push_back(d);
     d = decode_desc(15, 40, 200);
     d.reserved_56[63] = 1'b1;
     cases.push_back(d);
@@ -798,6 +801,12 @@ module gal_host_tb;
     d = search_desc(39);
     d.reserved_42 = 1;
     cases.push_back(d);
+    d = search_desc(40);
+    d.threshold = 32'h5500_5600;
+    cases.push_back(d);
+    d = search_desc(41);
+    d.threshold = 32'hFFFF_0000;
+    cases.push_back(d);
 
     cases.push_back(encode_desc(50, 12, 21));
     cases.push_back(encode_desc(51, 12, 20));
@@ -831,6 +840,12 @@ module gal_host_tb;
     cases.push_back(d);
     d = encode_desc(74, 100, 400);
     d.dst_addr[4] = 1;
+    cases.push_back(d);
+    d = encode_desc(75, 100, 400);
+    d.threshold = 32'h0001_0000;
+    cases.push_back(d);
+    d = encode_desc(76, 100, 400);
+    d.threshold = 32'h0000_0001;
     cases.push_back(d);
     for (int i = 0; i < 40; i++) begin
       d = encode_desc(100 + i, 12 + $urandom_range(1694), 1 + $urandom_range(17000));

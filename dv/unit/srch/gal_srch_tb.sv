@@ -136,11 +136,15 @@ module gal_srch_tb;
     return ($urandom_range(99) < percent);
   endfunction
 
-  // stand-in gal_cons code parameters
+  // stand-in gal_cons code parameters, N made up but the mode true to E and N
   function automatic gal_code_rsp_t code_of(logic [DciAW-1:0] a, logic [EW-1:0] e);
     gal_code_rsp_t rsp;
     rsp.n_log2 = LogNW'(5 + ((int'(a) + int'(e)) % 5));
-    rsp.mode = gal_rm_mode_e'((int'(a) ^ int'(e)) % 3);
+    if (int'(e) >= (1 << rsp.n_log2)) begin
+      rsp.mode = RM_REPETITION;
+    end else begin
+      rsp.mode = ((int'(a) ^ int'(e)) % 2 == 0) ? RM_PUNCTURING : RM_SHORTENING;
+    end
     rsp.valid_code = !code_invalid_plan.exists(int'(a));
     return rsp;
   endfunction

@@ -25,6 +25,13 @@ function automatic logic [PlanKeyW-1:0] plan_key(logic [AxiAddrW-1:0] addr, int 
   return {addr, EW'(llr_count), DciAW'(a)};
 endfunction
 
+// abandonment threshold of one code: bits 31:16 when E < N and they are not 0, else bits 15:0
+function automatic logic [AbandonW-1:0] rule_threshold(logic [ThresholdW-1:0] field,
+                                                       int unsigned e, int unsigned n_log2);
+  if (e < (1 << n_log2) && field[31:16] != '0) return field[31:16];
+  return field[15:0];
+endfunction
+
 function automatic logic [PayloadW-1:0] random_payload();
   logic [PayloadW-1:0] payload;
   for (int i = 0; i < PayloadW; i += 32) begin
@@ -242,7 +249,7 @@ task automatic test_decode_basic();
   logic [AxiAddrW-1:0] src_b = take_addr(512), dst_b = take_addr(32);
   gal_job_t job_a = decode_job(0, 40, 432, 3, 2, src_a, dst_a);
   gal_job_t job_b = decode_job(1, 20, 100, 0, 1, src_b, dst_b);
-  job_a.desc.threshold = 32'h5600;
+  job_a.desc.threshold = 32'h5500_5600;
   plan(src_a, 432, 40, 1, 1, 1234, 200);
   plan(src_b, 100, 20, 0, 0, 0, 50);
   push_job(job_a);
@@ -272,7 +279,7 @@ task automatic test_decode_basic();
             c.e == job.desc.e_len[EW-1:0] && c.n_log2 == code.n_log2 && c.mode == code.mode &&
             c.rnti == job.desc.rnti && c.rnti_count == job.desc.rnti_count[2:0] &&
             c.list_log2 == job.desc.list_log2[1:0] &&
-            c.threshold == job.desc.threshold[AbandonW-1:0],
+            c.threshold == rule_threshold(job.desc.threshold, job.desc.e_len, code.n_log2),
         "build context fields");
   end
   check(fills[gathers_first+1].fill.tag == fills[gathers_first].fill.tag + 1,
@@ -563,10 +570,10 @@ task automatic run_search(string name, gal_job_t job, cand_t list[$]);
   foreach (hyps[h]) begin
     if (gathers_first + h < gathers.size()) begin
       gather_seen_t g = gathers[gathers_first+h];
+      gal_code_rsp_t code = code_of(DciAW'(hyps[h].a), EW'(hyps[h].llr_count));
       check(
           g.addr == hyps[h].addr && g.cce_mode && g.llr_count == hyps[h].llr_count &&
-              builds[builds_first+h].build.ctx.a == DciAW'(hyps[h].a) &&
-              builds[builds_first+h].build.ctx.threshold == job.desc.threshold[AbandonW-1:0],
+              builds[builds_first+h].build.ctx.a == DciAW'(hyps[h].a),
           $sformatf(
           "%s: hypothesis %0d gathers %h/%0d size %0d, expected %h/%0d size %0d",
           name,
@@ -578,6 +585,11 @@ task automatic run_search(string name, gal_job_t job, cand_t list[$]);
           hyps[h].llr_count,
           hyps[h].a
           ));
+      check(builds[builds_first+h].build.ctx.threshold ==
+                rule_threshold(job.desc.threshold, hyps[h].llr_count, code.n_log2),
+            $sformatf("%s: hypothesis %0d (E %0d, N %0d) threshold %h of field %h", name, h,
+                      hyps[h].llr_count, 1 << code.n_log2,
+                      builds[builds_first+h].build.ctx.threshold, job.desc.threshold));
     end
   end
   check(count_writes(dst, dst + 4096) == hits.size(), $sformatf("%s: hit writes", name));
@@ -658,6 +670,52 @@ task automatic test_search_sizes();
   job = search_job(1, 100, 0, 8, list.size(), 1, src, dst, cand);
   run_search("srch_search_sizes", job, list);
   report("srch_search_sizes", errors_before);
+endtask
+
+// both threshold halves set, hypotheses of both modes: at sizes 40 and 57 the stand-in gives
+// E < N for (40, 108), (57, 216) and (57, 432), and E >= N for the others
+task automatic test_search_threshold();
+  int unsigned errors_before = failures;
+  logic [ThresholdW-1:0] fields[2] = '{32'h3A5C_6D21, 32'h0000_6D21};
+  for (int f = 0; f < 2; f++) begin
+    logic [AxiAddrW-1:0] src = take_addr(128 * 64), dst = take_addr(64 * 32);
+    logic [AxiAddrW-1:0] cand = take_addr(256);
+    int unsigned builds_first = builds.size();
+    int unsigned shortened = 0;
+    int unsigned repeated = 0;
+    cand_t list[$];
+    hyp_expect_t hyps[$];
+    gal_hit_t hits[$];
+    gal_job_t job;
+    list = '{'{0, 1}, '{2, 2}, '{4, 4}, '{8, 8}, '{1, 1}};
+    write_list(cand, list);
+    job = search_job(3, 40, 57, 32, list.size(), 1, src, dst, cand);
+    job.desc.threshold = fields[f];
+    foreach (list[i]) begin
+      plan(src + AxiAddrW'(128 * list[i].start_cce), 108 * list[i].agg_level, 40, i == 1, 0, 5,
+           30);
+      plan(src + AxiAddrW'(128 * list[i].start_cce), 108 * list[i].agg_level, 57, 0, 0, 0, 30);
+    end
+    search_expect(job, list, hyps, hits);
+    run_search("srch_search_threshold", job, list);
+    foreach (hyps[h]) begin
+      int unsigned n = 1 << code_of(DciAW'(hyps[h].a), EW'(hyps[h].llr_count)).n_log2;
+      if (hyps[h].llr_count < n) shortened++;
+      else repeated++;
+      if (builds_first + h < builds.size()) begin
+        logic [AbandonW-1:0] want = (hyps[h].llr_count < n && f == 0) ? fields[f][31:16] :
+            fields[f][15:0];
+        check(builds[builds_first+h].build.ctx.threshold == want, $sformatf(
+              "srch_search_threshold field %h: hypothesis %0d (A %0d, E %0d, N %0d) gets %h",
+              fields[f], h, hyps[h].a, hyps[h].llr_count, n,
+              builds[builds_first+h].build.ctx.threshold));
+      end
+    end
+    check(shortened >= 3 && repeated >= 3, $sformatf(
+          "srch_search_threshold: %0d hypotheses with E < N and %0d with E >= N", shortened,
+          repeated));
+  end
+  report("srch_search_threshold", errors_before);
 endtask
 
 task automatic bad_search(string name, cand_t list[$], int unsigned cce_count, bit list_error);
@@ -930,6 +988,8 @@ task automatic test_search_random(int unsigned searches);
     job = search_job($urandom_range(RingCount - 1), size0, size1, cce_count, cand_count,
                      rnti_count, src, dst, cand);
     if ($urandom_range(3) == 0) job.desc.rnti[rnti_count-1] = job.desc.rnti[0];
+    job.desc.threshold = $urandom();
+    if ($urandom_range(2) == 0) job.desc.threshold[31:16] = '0;
     foreach (list[i]) begin
       logic [AxiAddrW-1:0] addr = src + AxiAddrW'(128 * list[i].start_cce);
       int unsigned e = 108 * list[i].agg_level;
@@ -1055,6 +1115,7 @@ initial begin
   test_abort_verdict();
   test_search_basic();
   test_search_sizes();
+  test_search_threshold();
   test_search_bad_list();
   test_search_abort();
   test_search_full();

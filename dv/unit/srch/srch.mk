@@ -2,8 +2,8 @@ SRCH_BUILD := $(BUILD)/srch
 SRCH_SEEDS := 1 2 3 4 5 6 7 8
 SRCH_TESTS := decode_basic decode_overlap gather_error write_error bad_code abort_gather \
   abort_staged abort_decode abort_write abort_at_accept abort_verdict search_basic search_sizes \
-  search_bad_list search_abort search_full search_abort_list search_abort_sizes search_carry \
-  search_random random reset idle_after
+  search_threshold search_bad_list search_abort search_full search_abort_list search_abort_sizes \
+  search_carry search_random random reset idle_after
 SRCH_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_srch_tb
 

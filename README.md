@@ -62,8 +62,9 @@ header for software is `sw/gal_regs.h`.
   or the metric abandonment rule holds. The engine never waits for gal_crc
   except for room in its 8-entry report queue. The rule compares the best
   unflagged path's absolute metric with the reliability of its frozen
-  decisions, the descriptor's threshold sets it (zero disables it), and the
-  default for software is 0x5600 (`GAL_ABANDON_DEFAULT` in `sw/gal_regs.h`).
+  decisions. The descriptor's threshold field sets it, with a second value
+  for punctured and shortened codes (zero disables it), and the default for
+  software is 0x55005600 (`GAL_ABANDON_DEFAULT` in `sw/gal_regs.h`).
 - The front end of the next hypothesis (gather, recovery, construction)
   overlaps the running decode through two buffer pairs that carry the whole
   hypothesis context. The engine takes the next hypothesis 1 cycle after a
