@@ -1103,10 +1103,7 @@ keeps them and the node count, writes the rest of the context (tag, RNTIs,
 list size and threshold) and is answered 2 cycles after it is taken, where
 a full build of the benchmark code takes 109 cycles (``make test-cons``).
 In a search of one aggregation level and one payload size every hypothesis
-after the first two keeps its buffer's schedule. gal_srch counts the cycles
-in which the engine is free and the next pair has its LLRs but not its
-schedule (``front_sched_wait_count`` of gal_srch_front, a counter for the
-testbenches).
+after the first two keeps its buffer's schedule.
 
 LLR stage memories
 ~~~~~~~~~~~~~~~~~~

@@ -116,10 +116,6 @@ module gal_srch
   gal_srch_hyp_t                                     front_hit_pair_hyp       [   SrchPairs];
   logic                                              hit_front_verdict_take;
   logic                                              hit_front_verdict_buffer;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the search testbenches
-  logic            [ CycleCountW-1:0]                front_sched_wait_count;
-  // verilator lint_on UNUSEDSIGNAL
 
   // descriptor unpack
   // the host has checked every field, so only the ones this unit uses are kept
@@ -325,8 +321,7 @@ module gal_srch
       .tree_srch_start_ready    (tree_srch_start_ready),
       .srch_tree_start          (srch_tree_start),
       .srch_eng_abort           (srch_eng_abort),
-      .tree_srch_end_valid      (tree_srch_end_valid),
-      .front_sched_wait_count   (front_sched_wait_count)
+      .tree_srch_end_valid      (tree_srch_end_valid)
   );
 
   gal_srch_hit u_hit (

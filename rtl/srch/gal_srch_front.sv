@@ -57,15 +57,11 @@ module gal_srch_front
     input  logic            dma_srch_gather_req_ready,
     output gal_gather_req_t srch_dma_gather_req,
 
-    output logic                                srch_tree_start_valid,
-    input  logic                                tree_srch_start_ready,
-    output gal_engine_start_t                   srch_tree_start,
-    output logic                                srch_eng_abort,
-    input  logic                                tree_srch_end_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // read by the search testbenches
-    output logic              [CycleCountW-1:0] front_sched_wait_count
-    // verilator lint_on UNUSEDSIGNAL
+    output logic              srch_tree_start_valid,
+    input  logic              tree_srch_start_ready,
+    output gal_engine_start_t srch_tree_start,
+    output logic              srch_eng_abort,
+    input  logic              tree_srch_end_valid
 );
 
   localparam logic [DciKW-1:0] CrcLen = DciKW'(DciCrcW);
@@ -490,17 +486,6 @@ module gal_srch_front
       // the engine stops on this level and still sends its end event
       srch_eng_abort <= (engine_started_q || start_take) && !engine_end &&
           job_stop[pair_hyp_q[run_ptr_q].job];
-    end
-  end
-
-  // cycles in which a loaded pair waits for its schedule with the engine free
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      front_sched_wait_count <= '0;
-    end else if (pair_busy_q[start_ptr_q] && pair_filled_q[start_ptr_q] &&
-                 !pair_built_q[start_ptr_q] && !engine_busy_q &&
-                 (front_sched_wait_count != '1)) begin
-      front_sched_wait_count <= front_sched_wait_count + CycleCountW'(1);
     end
   end
 

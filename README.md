@@ -333,8 +333,7 @@ and `dv/formal/known_failures.txt`.
   aggressive abandonment rule within the error-rate margin (level 4 is at
   0.158 dB) has not been tried. The engine waits for the front end in 30 of
   187 noise gaps at level 16, and no test asserts that it never waits for a
-  schedule, although gal_srch counts such cycles
-  (`front_sched_wait_count`).
+  schedule.
 - `top.noise_time` fails. Single DECODE jobs, timed from LLRs resident to
   the verdict, take 46.6%, 39.6% and 40.0% of a full decode at E = 432, 864
   and 1,728 over 24 frames (`test-top`). The 200-frame run
