@@ -1088,11 +1088,23 @@ is never accepted for the pair of that verdict. An abort, a bus error or a
 reset still releases every pair of a job before its completion, because
 every started decode returns exactly one verdict.
 
+The engine does not read a pair's LLR buffer after it has sent the decode's
+end event, while gal_crc reads the pair's context and interleaver table up
+to the verdict. gal_srch therefore issues the gather and fill of the next
+hypothesis into a pair once that pair's end event has arrived, and holds the
+pair's build request until the verdict. At the verdict the pair passes to
+the new hypothesis without being released, and gal_srch keeps the finished
+hypothesis apart so that the verdict is matched to it. One pair at a time is
+refilled ahead of its verdict. When the verdict arrives in the cycle of the
+refill itself, the build goes out with the gather and fill.
+
 The bound checkers check these rules. ``gal_srch_chk`` checks that a start
 is accepted only while no decode runs, with at most one verdict due and
 never on the pair of that verdict, that verdicts come in start order and
 after their decode's end event, that a pair is free only when neither the
-engine nor gal_crc holds it, and that every verdict releases a held pair.
+engine nor gal_crc holds it, that every verdict releases a held pair, that a
+fill never goes to the pair of a running or offered decode, and that a build
+never goes to a pair whose verdict is due.
 ``gal_tree_chk`` checks that a start reads the context of its own
 hypothesis, and ``gal_crc_chk`` that gal_crc's start and its verdict do
 too.

@@ -323,10 +323,13 @@ module gal_srch_chk
                    !engine_running_q && (verdict_count_q == 0))
   else $error("%m: a buffer pair or hypothesis is held with no job");
 
+  // the llr buffer is free from the end event, the context and schedule only from the verdict
   fill_not_engine_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   srch_rrec_fill_valid |-> !engine_hold_q[srch_rrec_fill.buffer])
-  else $error("%m: fill into the pair the engine holds");
+                   srch_rrec_fill_valid |-> !(engine_running_q &&
+                   (engine_start_q.buffer == srch_rrec_fill.buffer)) &&
+                   !(srch_tree_start_valid && (srch_tree_start.buffer == srch_rrec_fill.buffer)))
+  else $error("%m: fill into the pair the engine runs");
 
   build_not_engine_pair :
   assert property (@(posedge clk) disable iff (!rst_n)

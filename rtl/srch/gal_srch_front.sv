@@ -123,6 +123,9 @@ module gal_srch_front
   // verilator lint_on UNUSEDSIGNAL
   logic                             ready_drop;
   logic                             ready_issue;
+  logic                             ready_reuse;
+  logic                             reuse_held;
+  logic                             verdict_on_alloc;
   logic                             code_to_ready;
   logic          [     HypTagW-1:0] tag_q;
 
@@ -131,7 +134,13 @@ module gal_srch_front
   logic          [   SrchPairs-1:0] pair_filled_q;
   logic          [   SrchPairs-1:0] pair_built_q;
   logic          [   SrchPairs-1:0] pair_running_q;
+  logic          [   SrchPairs-1:0] pair_ended_q;
   gal_srch_hyp_t                    pair_hyp_q          [SrchPairs];
+  logic                             held_valid_q;
+  logic                             held_buffer_q;
+  gal_srch_hyp_t                    held_hyp_q;
+  logic                             build_wait_q;
+  logic                             held_verdict;
   logic                             alloc_ptr_q;
   logic                             start_ptr_q;
   logic                             run_ptr_q;
@@ -321,8 +330,18 @@ module gal_srch_front
   // pair issue
   assign ready_job = job_table[ready_hyp_q.job];
   assign ready_drop = ready_full_q && (job_stop[ready_hyp_q.job] || !ready_rsp_q.valid_code);
-  assign ready_issue = ready_full_q && !ready_drop && !pair_busy_q[alloc_ptr_q] &&
-      !srch_dma_gather_req_valid && !srch_rrec_fill_valid && !srch_cons_build_valid;
+  // the llr buffer of a pair is free from the end event of its decode, while gal_crc holds the
+  // context and interleaver table until the verdict. so a pair whose decode has ended takes the
+  // gather and fill of the next hypothesis at once, and its build waits for the verdict.
+  assign ready_reuse = pair_busy_q[alloc_ptr_q] && pair_ended_q[alloc_ptr_q] && !held_valid_q;
+  assign ready_issue = ready_full_q && !ready_drop &&
+      (!pair_busy_q[alloc_ptr_q] || ready_reuse) && !srch_dma_gather_req_valid &&
+      !srch_rrec_fill_valid && !srch_cons_build_valid && !build_wait_q;
+  assign held_verdict = hit_front_verdict_take && held_valid_q &&
+      (hit_front_verdict_buffer == held_buffer_q);
+  // a verdict in the cycle of the reuse frees the pair at once, and the build goes out with it
+  assign verdict_on_alloc = hit_front_verdict_take && (hit_front_verdict_buffer == alloc_ptr_q);
+  assign reuse_held = ready_reuse && !verdict_on_alloc;
 
   assign front_top_bad_desc_valid = ready_full_q && !job_stop[ready_hyp_q.job] &&
       !ready_rsp_q.valid_code;
@@ -342,6 +361,7 @@ module gal_srch_front
       srch_rrec_fill            <= '0;
       srch_cons_build_valid     <= 1'b0;
       srch_cons_build           <= '0;
+      build_wait_q              <= 1'b0;
     end else begin
       if (code_to_ready) begin
         ready_full_q        <= 1'b1;
@@ -378,7 +398,8 @@ module gal_srch_front
         srch_rrec_fill.mode            <= ready_rsp_q.mode;
         srch_rrec_fill.e               <= ready_hyp_q.e;
 
-        srch_cons_build_valid          <= 1'b1;
+        srch_cons_build_valid          <= !reuse_held;
+        build_wait_q                   <= reuse_held;
         srch_cons_build.buffer         <= alloc_ptr_q;
         srch_cons_build.ctx.tag        <= tag_q;
         srch_cons_build.ctx.n_log2     <= ready_rsp_q.n_log2;
@@ -392,6 +413,10 @@ module gal_srch_front
         srch_cons_build.ctx.threshold  <= ready_threshold_q;
         srch_cons_build.ctx.node_count <= '0;
       end
+      if (held_verdict) begin
+        srch_cons_build_valid <= 1'b1;
+        build_wait_q          <= 1'b0;
+      end
     end
   end
 
@@ -403,6 +428,14 @@ module gal_srch_front
 
   assign front_top_bus_err_valid = filled_take && rrec_srch_filled.err;
   assign front_top_bus_err_job = pair_hyp_q[rrec_srch_filled.buffer].job;
+
+  // the verdict of a refilled pair belongs to the hypothesis held back from it
+  always_comb begin
+    front_hit_pair_hyp = pair_hyp_q;
+    if (held_valid_q) begin
+      front_hit_pair_hyp[held_buffer_q] = held_hyp_q;
+    end
+  end
 
   // a pair whose job has stopped is released only once its fill and build are both back
   assign start_ready = pair_busy_q[start_ptr_q] && pair_filled_q[start_ptr_q] &&
@@ -417,6 +450,10 @@ module gal_srch_front
       pair_filled_q          <= '0;
       pair_built_q           <= '0;
       pair_running_q         <= '0;
+      pair_ended_q           <= '0;
+      held_valid_q           <= 1'b0;
+      held_buffer_q          <= 1'b0;
+      held_hyp_q             <= '0;
       alloc_ptr_q            <= 1'b0;
       start_ptr_q            <= 1'b0;
       run_ptr_q              <= 1'b0;
@@ -434,14 +471,20 @@ module gal_srch_front
       srch_rrec_filled_ready <= 1'b1;
       srch_cons_built_ready  <= 1'b1;
 
+      // a refilled pair stays running and ended until the verdict of its previous decode
       if (ready_issue) begin
         pair_busy_q[alloc_ptr_q]    <= 1'b1;
         pair_filled_q[alloc_ptr_q]  <= 1'b0;
         pair_built_q[alloc_ptr_q]   <= 1'b0;
-        pair_running_q[alloc_ptr_q] <= 1'b0;
+        pair_running_q[alloc_ptr_q] <= reuse_held;
         pair_hyp_q[alloc_ptr_q]     <= ready_hyp_q;
         pair_hyp_q[alloc_ptr_q].tag <= tag_q;
         alloc_ptr_q                 <= !alloc_ptr_q;
+      end
+      if (ready_issue && reuse_held) begin
+        held_valid_q  <= 1'b1;
+        held_buffer_q <= alloc_ptr_q;
+        held_hyp_q    <= pair_hyp_q[alloc_ptr_q];
       end
 
       if (filled_take) begin
@@ -455,8 +498,9 @@ module gal_srch_front
       // the pair for the verdict. the pair is released by the verdict, which gal_crc sends only
       // after that end event
       if (engine_end) begin
-        engine_busy_q    <= 1'b0;
-        engine_started_q <= 1'b0;
+        engine_busy_q           <= 1'b0;
+        engine_started_q        <= 1'b0;
+        pair_ended_q[run_ptr_q] <= 1'b1;
       end
 
       if (start_discard) begin
@@ -478,9 +522,15 @@ module gal_srch_front
         engine_started_q      <= 1'b1;
       end
 
+      if (hit_front_verdict_take && !held_verdict && !(ready_issue && verdict_on_alloc)) begin
+        pair_busy_q[hit_front_verdict_buffer] <= 1'b0;
+      end
       if (hit_front_verdict_take) begin
-        pair_busy_q[hit_front_verdict_buffer]    <= 1'b0;
         pair_running_q[hit_front_verdict_buffer] <= 1'b0;
+        pair_ended_q[hit_front_verdict_buffer]   <= 1'b0;
+      end
+      if (held_verdict) begin
+        held_valid_q <= 1'b0;
       end
 
       // the engine stops on this level and still sends its end event
@@ -493,7 +543,8 @@ module gal_srch_front
   always_comb begin
     for (int j = 0; j < SrchJobSlots; j++) begin
       front_top_job_busy[j] = (code_full_q && (code_hyp_q.job == SrchJobIdxW'(j))) ||
-          (ready_full_q && (ready_hyp_q.job == SrchJobIdxW'(j)));
+          (ready_full_q && (ready_hyp_q.job == SrchJobIdxW'(j))) ||
+          (held_valid_q && (held_hyp_q.job == SrchJobIdxW'(j)));
       for (int b = 0; b < SrchPairs; b++) begin
         if (pair_busy_q[b] && (pair_hyp_q[b].job == SrchJobIdxW'(j))) begin
           front_top_job_busy[j] = 1'b1;
@@ -501,7 +552,5 @@ module gal_srch_front
       end
     end
   end
-
-  assign front_hit_pair_hyp = pair_hyp_q;
 
 endmodule

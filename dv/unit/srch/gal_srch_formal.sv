@@ -322,7 +322,8 @@ module gal_srch_formal
       end
       assert ((u_dut.u_front.pair_busy_q & pair_hold_q) == pair_hold_q);
       if (srch_rrec_fill_valid) begin
-        assert (!pair_hold_q[srch_rrec_fill.buffer]);
+        assert (!(engine_running_q && engine_start_q.buffer == srch_rrec_fill.buffer));
+        assert (!(srch_tree_start_valid && srch_tree_start.buffer == srch_rrec_fill.buffer));
         assert (!fill_out_q[srch_rrec_fill.buffer]);
       end
       if (srch_cons_build_valid) begin
