@@ -299,6 +299,7 @@ task automatic test_decode_overlap();
   int unsigned starts_first = start_cycles.size();
   int unsigned ends_first = end_cycles.size();
   int unsigned early_starts = 0;
+  int unsigned early_refills = 0;
   longint min_overlap = 1 << 30;
   longint max_gap = 0;
   gal_job_t job[$];
@@ -325,12 +326,19 @@ task automatic test_decode_overlap();
     if (overlap < min_overlap) min_overlap = overlap;
     if (gap > max_gap) max_gap = gap;
     if (start_cycles[starts_first+n] < verdict_cycles[verdicts_first+n-1]) early_starts++;
+    // job n goes to the pair of job n - 2, whose llrs are free from its end event
+    if (n >= 2) begin
+      check(gathers[gathers_first+n].cycle > end_cycles[ends_first+n-2], $sformatf(
+            "overlap job %0d gathered before the end of job %0d on its pair", n, n - 2));
+      if (gathers[gathers_first+n].cycle < verdict_cycles[verdicts_first+n-2]) early_refills++;
+    end
   end
   $display(
-      "overlap: gather of job n+1 at least %0d cycles before the verdict of job n, engine idle %0d after an end, %0d of %0d starts before the previous verdict",
-      min_overlap, max_gap, early_starts, jobs - 1);
+      "overlap: gather of job n+1 at least %0d cycles before the verdict of job n, engine idle %0d after an end, %0d of %0d starts before the previous verdict, %0d of %0d pairs refilled before their verdict",
+      min_overlap, max_gap, early_starts, jobs - 1, early_refills, jobs - 2);
   check(min_overlap > 0, "front end of the next job overlaps the decode");
   check(early_starts > 0, "a start is taken while the previous verdict is still due");
+  check(early_refills > 0, "a pair is refilled while its previous verdict is still due");
   report("srch_decode_overlap", errors_before);
 endtask
 
