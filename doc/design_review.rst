@@ -136,7 +136,7 @@ that covers the finding, or says plainly that none exists yet.
        benchmark code) and ``make test-rrec`` measures 112 cycles for an
        AL16 fill. ``make test-top`` (search_bench, search_bench_default)
        measures the 40-hypothesis search at 14,246 cycles at threshold 0 and
-       8,645 at the default threshold with the random memory, against
+       8,552 at the default threshold with the random memory, against
        36,000.
    * - DR11
      - The whole design is far past what the layout flow routes in one run.

@@ -68,8 +68,10 @@ header for software is `sw/gal_regs.h`.
 - The front end of the next hypothesis (gather, recovery, construction)
   overlaps the running decode through two buffer pairs that carry the whole
   hypothesis context. The engine takes the next hypothesis 1 cycle after a
-  decode's end while gal_crc sends the previous verdict, and a hypothesis of
-  the code that its buffer already holds keeps the built schedule.
+  decode's end while gal_crc sends the previous verdict, a pair takes the
+  gather of its next hypothesis from its decode's end rather than from the
+  verdict, and a hypothesis of the code that its buffer already holds keeps
+  the built schedule.
 - SEARCH jobs: candidate list fetch and check, duplicate merging, both
   payload sizes back to back, the better of two passing sizes, nested
   duplicate hits dropped, hits in candidate order.
@@ -171,9 +173,9 @@ figures). A run on an idle two-core machine has not been made.
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,104 hits, 896 misses, 34,834 checks), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
-| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,321 cycles with memory latency 1, 14,246 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 7,756 and 8,645. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
-| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 46.3%, 44.3% and 44.9% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (46.6%, 44.8% and 46.2% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end in 30 of 187 noise gaps at level 16 (389 cycles in all) and never at levels 4 and 8 | `test-top-search-noise` |
-| the same, short run in CI | at most 45% | 45.6% and 45.2% at levels 4 and 16 (fail), level 8 under 45%, over 16 hypotheses per level | `test-top` (search_noise_time) |
+| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,321 cycles with memory latency 1, 14,246 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 7,755 and 8,552. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
+| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 46.3%, 44.3% and 46.1% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (46.6%, 44.8% and 47.4% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end in 27 of 187 noise gaps at level 16 (185 cycles in all) and never at levels 4 and 8. Before a pair took its next gather at the decode's end, it waited in 30 gaps (389 cycles) and level 16 gave 44.9%, but over other noise, see Known issues | `test-top-search-noise` |
+| the same, short run in CI | at most 45% | 45.6% and 45.0% at levels 4 and 16 (fail), level 8 under 45%, over 16 hypotheses per level | `test-top` (search_noise_time) |
 | noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit, measured before the hand-off and the kept schedule and not repeated since | `test-top-noise` |
 | the same, short run in CI | at most 45% | 46.6%, 39.6% and 40.0% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
 | the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 53.2%, 42.5% and 41.6% (seed 1), 50.3%, 44.3% and 43.3% (seed 2), 40 frames each, against a full decode of 412 cycles | `test-engine` (noise) |
@@ -322,18 +324,23 @@ and `dv/formal/known_failures.txt`.
 
 - `top.search_noise_time` fails. In a blind search at the default
   threshold, noise-only hypotheses take 46.3% of a DCI hypothesis's engine
-  period at aggregation level 4, and 44.3% and 44.9% at levels 8 and 16,
+  period at aggregation level 4, and 44.3% and 46.1% at levels 8 and 16,
   over 200 of each per level (`test-top-search-noise`), against 45%. Before
   the engine took the next hypothesis at a decode's end, kept built
   schedules and shortened its stop path, the same measure gave 47.5%, 44.7%
-  and 44.6%. The short CI run (16 per level) gives 45.6% and 45.2% at levels
+  and 44.6%. The short CI run (16 per level) gives 45.6% and 45.0% at levels
   4 and 16. The model's figures (40.1%, 35.7%, 35.6%) count list steps, while
   the RTL also spends about 10 cycles between nodes and 14 from a start to
   the first candidates, which a stopped decode pays in full. A more
   aggressive abandonment rule within the error-rate margin (level 4 is at
-  0.158 dB) has not been tried. The engine waits for the front end in 30 of
-  187 noise gaps at level 16, and no test asserts that it never waits for a
-  schedule.
+  0.158 dB) has not been tried. The engine waits for the front end in 27 of
+  187 noise gaps at level 16, for 185 cycles in all, and no test asserts that
+  it never waits for a schedule. The testbench
+  draws the noise of a level after random draws that depend on the design's
+  timing, so a change of timing also changes the noise. Level 16 gave 44.9%
+  with 30 waits (389 cycles) before a pair took its next gather at the
+  decode's end, over noise of which the model decodes 78.7% of the
+  positions, against 79.7% for the noise of the current run.
 - `top.noise_time` fails. Single DECODE jobs, timed from LLRs resident to
   the verdict, take 46.6%, 39.6% and 40.0% of a full decode at E = 432, 864
   and 1,728 over 24 frames (`test-top`). The 200-frame run
