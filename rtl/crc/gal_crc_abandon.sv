@@ -4,19 +4,22 @@ module gal_crc_abandon
     input logic clk,
     input logic rst_n,
 
-    // best unflagged slot after a node's crc update
-    input logic                calc_clear,
-    input logic                calc_start,
-    input logic                best_valid,
-    input logic                all_flagged,
-    input logic [     PmW-1:0] best_metric,
-    input logic [    RelW-1:0] best_rel,
-    input logic [  AbsPmW-1:0] acc,
-    input logic [AbandonW-1:0] threshold,
-    input logic [   LogNW-1:0] n_log2,
-    input logic [DecidedW-1:0] decided,
+    // slot metrics and reliabilities, formed into both sides after every survivor map
+    input  logic                          calc_clear,
+    input  logic                          slots_changed,
+    input  logic [ ListMax-1:0][ PmW-1:0] slot_metric,
+    input  logic [ ListMax-1:0][RelW-1:0] slot_rel,
+    input  logic [  AbsPmW-1:0]           acc,
+    input  logic [AbandonW-1:0]           threshold,
+    input  logic [   LogNW-1:0]           n_log2,
+    input  logic [DecidedW-1:0]           decided,
+    output logic                          form_busy,
 
-    output logic calc_busy,
+    // test of the best unflagged slot after a node's crc update
+    input logic               test_start,
+    input logic [ListMax-1:0] winner,
+    input logic               all_flagged,
+
     output logic result_valid,
     output logic result_stop,
     output logic result_rule
@@ -31,115 +34,94 @@ module gal_crc_abandon
   localparam int unsigned ThetaHiW = AbandonW - ThetaLoW;
   localparam int unsigned LeftW = MetricW + ScaleW;
   localparam int unsigned RightW = AbandonW + RelW;
-  localparam int unsigned Stages = 3;
 
-  // b * d * 2^16 > theta * r * 2^n is tested as b * (d << (16 - n)) > theta * r. b is the
-  // slot metric plus the accumulator, and the two are scaled apart: the accumulator's products
-  // start in the selection cycle, because the accumulator and d are settled before a node's
-  // bits arrive, and the slot metric's one cycle later. each product is split in two halves so
-  // that no stage holds a full multiply and its sum
+  // b * d * 2^16 > theta * r * 2^n is tested as b * (d << (16 - n)) > theta * r, with b the
+  // slot metric plus the accumulator. the metric, the reliability and the accumulator are
+  // settled by a node's survivor map, two or more cycles before its crc update, so both
+  // sides are formed for every slot behind the map and the test only selects the winner's.
+  // each product is split in two halves so that no stage holds a full multiply and its sum
 
-  typedef struct packed {
-    logic flagged;
-    logic rule_armed;
-  } verdict_flags_t;
-
-  logic [Stages-1:0] stage_valid_q;
-  verdict_flags_t [Stages-1:0] flags_q;
+  logic [1:0] form_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_valid_q <= '0;
+      form_q <= '0;
     end else begin
-      stage_valid_q <= calc_clear ? '0 : {stage_valid_q[Stages-2:0], calc_start};
+      form_q <= calc_clear ? '0 : {form_q[0], slots_changed};
     end
   end
 
-  assign calc_busy = calc_start || (stage_valid_q != '0);
+  // a node's test needs the sides of its map, which are registered two cycles after it
+  assign form_busy = form_q[0];
+
+  // decided positions scaled to 16 fraction bits, taken every cycle from the registered count
+
+  logic [ScaleW-1:0] scale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_q <= '0;
+    end else begin
+      scale_q <= ScaleW'(decided) << (ShiftW'(AbandonFracBits) - ShiftW'(n_log2));
+    end
+  end
+
+  // stage 1: partial products
+
+  logic [ListMax-1:0][PmW+ScaleLoW-1:0] metric_lo_q;
+  logic [ListMax-1:0][PmW+ScaleHiW-1:0] metric_hi_q;
+  logic [AbsPmW+ScaleLoW-1:0] acc_lo_q;
+  logic [AbsPmW+ScaleHiW-1:0] acc_hi_q;
+  logic [ListMax-1:0][RelW+ThetaLoW-1:0] right_lo_q;
+  logic [ListMax-1:0][RelW+ThetaHiW-1:0] right_hi_q;
 
   always_ff @(posedge clk) begin
-    if (calc_start) begin
-      flags_q[0].flagged <= all_flagged;
-      flags_q[0].rule_armed <= best_valid && (threshold != '0);
-    end
-    for (int stage = 1; stage < Stages; stage++) begin
-      if (stage_valid_q[stage-1]) begin
-        flags_q[stage] <= flags_q[stage-1];
+    if (form_q[0]) begin
+      acc_lo_q <= (AbsPmW + ScaleLoW)'(acc) * (AbsPmW + ScaleLoW)'(scale_q[ScaleLoW-1:0]);
+      acc_hi_q <= (AbsPmW + ScaleHiW)'(acc) * (AbsPmW + ScaleHiW)'(scale_q[ScaleW-1:ScaleLoW]);
+      for (int s = 0; s < ListMax; s++) begin
+        metric_lo_q[s] <= (PmW + ScaleLoW)'(slot_metric[s])
+            * (PmW + ScaleLoW)'(scale_q[ScaleLoW-1:0]);
+        metric_hi_q[s] <= (PmW + ScaleHiW)'(slot_metric[s])
+            * (PmW + ScaleHiW)'(scale_q[ScaleW-1:ScaleLoW]);
+        right_lo_q[s] <= (RelW + ThetaLoW)'(slot_rel[s])
+            * (RelW + ThetaLoW)'(threshold[ThetaLoW-1:0]);
+        right_hi_q[s] <= (RelW + ThetaHiW)'(slot_rel[s])
+            * (RelW + ThetaHiW)'(threshold[AbandonW-1:ThetaLoW]);
       end
     end
   end
 
-  // decided positions scaled to 16 fraction bits, taken every cycle from the registered count
+  // stage 2: both sides of every slot
 
-  logic [ScaleW-1:0] scale_now_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scale_now_q <= '0;
-    end else begin
-      scale_now_q <= ScaleW'(decided) << (ShiftW'(AbandonFracBits) - ShiftW'(n_log2));
-    end
-  end
-
-  // stage 1: operands of the selected slot, and the accumulator's partial products
-
-  logic [PmW-1:0] metric_q;
-  logic [RelW-1:0] rel_q;
-  logic [ScaleW-1:0] scale_q;
-  logic [AbsPmW+ScaleLoW-1:0] acc_lo_q;
-  logic [AbsPmW+ScaleHiW-1:0] acc_hi_q;
+  logic [ListMax-1:0][ LeftW-1:0] left_q;
+  logic [ListMax-1:0][RightW-1:0] right_q;
 
   always_ff @(posedge clk) begin
-    if (calc_start) begin
-      metric_q <= best_metric;
-      rel_q <= best_rel;
-      scale_q <= scale_now_q;
-      acc_lo_q <= (AbsPmW + ScaleLoW)'(acc) * (AbsPmW + ScaleLoW)'(scale_now_q[ScaleLoW-1:0]);
-      acc_hi_q <= (AbsPmW + ScaleHiW)'(acc) * (AbsPmW + ScaleHiW)'(scale_now_q[ScaleW-1:ScaleLoW]);
+    if (form_q[1]) begin
+      for (int s = 0; s < ListMax; s++) begin
+        left_q[s] <= LeftW'(metric_lo_q[s]) + (LeftW'(metric_hi_q[s]) << ScaleLoW)
+            + LeftW'(acc_lo_q) + (LeftW'(acc_hi_q) << ScaleLoW);
+        right_q[s] <= RightW'(right_lo_q[s]) + (RightW'(right_hi_q[s]) << ThetaLoW);
+      end
     end
   end
 
-  // stage 2: partial products of the slot metric and of the reliability
+  // comparison of the winner's sides, registered by the stop pulse. a decode with every path
+  // flagged stops without the test
 
-  logic [PmW+ScaleLoW-1:0] metric_lo_q;
-  logic [PmW+ScaleHiW-1:0] metric_hi_q;
-  logic [AbsPmW+ScaleLoW-1:0] acc_lo_2_q;
-  logic [AbsPmW+ScaleHiW-1:0] acc_hi_2_q;
-  logic [RelW+ThetaLoW-1:0] right_lo_q;
-  logic [RelW+ThetaHiW-1:0] right_hi_q;
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_q[0]) begin
-      metric_lo_q <= (PmW + ScaleLoW)'(metric_q) * (PmW + ScaleLoW)'(scale_q[ScaleLoW-1:0]);
-      metric_hi_q <= (PmW + ScaleHiW)'(metric_q) * (PmW + ScaleHiW)'(scale_q[ScaleW-1:ScaleLoW]);
-      acc_lo_2_q  <= acc_lo_q;
-      acc_hi_2_q  <= acc_hi_q;
-      right_lo_q  <= (RelW + ThetaLoW)'(rel_q) * (RelW + ThetaLoW)'(threshold[ThetaLoW-1:0]);
-      right_hi_q  <= (RelW + ThetaHiW)'(rel_q) * (RelW + ThetaHiW)'(threshold[AbandonW-1:ThetaLoW]);
-    end
-  end
-
-  // stage 3: products
-
-  logic [ LeftW-1:0] left_q;
-  logic [RightW-1:0] right_q;
-
-  always_ff @(posedge clk) begin
-    if (stage_valid_q[1]) begin
-      left_q <= LeftW'(metric_lo_q) + (LeftW'(metric_hi_q) << ScaleLoW) + LeftW'(acc_lo_2_q) +
-          (LeftW'(acc_hi_2_q) << ScaleLoW);
-      right_q <= RightW'(right_lo_q) + (RightW'(right_hi_q) << ThetaLoW);
-    end
-  end
-
-  // comparison, registered by the stop pulse. a decode with every path flagged stops without
-  // the test
-
+  logic [ListMax-1:0] slot_over;
   logic rule_holds;
 
-  assign rule_holds   = flags_q[2].rule_armed && (left_q > LeftW'(right_q));
-  assign result_valid = stage_valid_q[2] && !calc_clear;
-  assign result_rule  = result_valid && !flags_q[2].flagged && rule_holds;
-  assign result_stop  = result_valid && (flags_q[2].flagged || rule_holds);
+  always_comb begin
+    for (int s = 0; s < ListMax; s++) begin
+      slot_over[s] = left_q[s] > LeftW'(right_q[s]);
+    end
+  end
+
+  assign rule_holds   = (threshold != '0) && ((winner & slot_over) != '0);
+  assign result_valid = test_start && !calc_clear;
+  assign result_rule  = result_valid && !all_flagged && rule_holds;
+  assign result_stop  = result_valid && (all_flagged || rule_holds);
 
 endmodule

@@ -50,16 +50,19 @@ module gal_crc_path
   logic op_end;
   logic op_rel;
   logic op_hold;
-  logic calc_busy;
+  logic node_done_q;
+  logic form_busy;
   logic stopped_q;
 
-  // the end waits for the stop test of the last node
-  assign op_hold = path_op_valid && calc_busy && (path_op.kind == CRC_OP_END);
+  // the end waits for the stop test of the last node, and a node's last group waits until the
+  // test can take both sides of the node's map in the next cycle
+  assign op_hold = path_op_valid && (((path_op.kind == CRC_OP_END) && node_done_q) ||
+      ((path_op.kind == CRC_OP_BITS) && path_op.group_last && form_busy && !stopped_q));
 
   // a stopped decode ignores the rest of its nodes
   assign op_start = path_op_valid && (path_op.kind == CRC_OP_START);
   assign op_map = path_op_valid && (path_op.kind == CRC_OP_MAP) && !stopped_q;
-  assign op_bits = path_op_valid && (path_op.kind == CRC_OP_BITS) && !stopped_q;
+  assign op_bits = path_op_valid && (path_op.kind == CRC_OP_BITS) && !stopped_q && !op_hold;
   assign op_end = path_op_valid && (path_op.kind == CRC_OP_END) && !op_hold;
   assign op_rel = path_op_valid && (path_op.kind == CRC_OP_REL) && !stopped_q;
 
@@ -306,9 +309,8 @@ module gal_crc_path
   // stop test after every node's crc update, on the best unflagged slot
 
   logic all_flagged;
-  logic node_done_q;
-  logic [PmW-1:0] best_metric;
-  logic [RelW-1:0] best_rel;
+  logic [ListMax-1:0][PmW-1:0] slot_metric;
+  logic [ListMax-1:0][RelW-1:0] slot_rel;
   logic [CrcChunks-1:0][SlotIdxW-1:0] winner_row;
   logic [CrcLanes-1:0] winner_open;
   logic test_valid;
@@ -318,15 +320,13 @@ module gal_crc_path
   assign all_flagged = (|slot_valid_q) && ((slot_valid_q & ~slot_fail) == '0);
 
   always_comb begin
-    best_metric = '0;
-    best_rel = '0;
-    winner_row = '0;
+    winner_row  = '0;
     winner_open = '0;
     for (int s = 0; s < ListMax; s++) begin
+      slot_metric[s] = slot_q[s].metric;
+      slot_rel[s] = slot_q[s].rel;
       if (winner[s]) begin
-        best_metric = best_metric | slot_q[s].metric;
-        best_rel = best_rel | slot_q[s].rel;
-        winner_row = winner_row | slot_q[s].chunk_row;
+        winner_row  = winner_row | slot_q[s].chunk_row;
         winner_open = winner_open | slot_q[s].open_bits;
       end
     end
@@ -342,22 +342,23 @@ module gal_crc_path
   end
 
   gal_crc_abandon u_abandon (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .calc_clear  (op_start),
-      .calc_start  (node_done_q),
-      .best_valid  (|winner),
-      .all_flagged (all_flagged),
-      .best_metric (best_metric),
-      .best_rel    (best_rel),
-      .acc         (acc_q),
-      .threshold   (ctx_threshold_q),
-      .n_log2      (ctx_n_log2_q),
-      .decided     (decided_q),
-      .calc_busy   (calc_busy),
-      .result_valid(test_valid),
-      .result_stop (test_stop),
-      .result_rule (test_rule)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .calc_clear   (op_start),
+      .slots_changed(op_map),
+      .slot_metric  (slot_metric),
+      .slot_rel     (slot_rel),
+      .acc          (acc_q),
+      .threshold    (ctx_threshold_q),
+      .n_log2       (ctx_n_log2_q),
+      .decided      (decided_q),
+      .form_busy    (form_busy),
+      .test_start   (node_done_q),
+      .winner       (winner),
+      .all_flagged  (all_flagged),
+      .result_valid (test_valid),
+      .result_stop  (test_stop),
+      .result_rule  (test_rule)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

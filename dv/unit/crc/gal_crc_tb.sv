@@ -344,7 +344,7 @@ module gal_crc_tb;
             code = $fscanf(fd, "%d", all_flagged);
             continue;
           end
-          while (u_dut.event_count != 0 || u_dut.seq_valid_q || u_dut.u_path.calc_busy) begin
+          while (u_dut.event_count != 0 || u_dut.seq_valid_q || u_dut.u_path.node_done_q) begin
             @(negedge clk);
           end
           @(negedge clk);
