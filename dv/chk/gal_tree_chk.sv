@@ -21,7 +21,7 @@ module gal_tree_chk
     input logic                         stop_seen,
     input logic                         tree_node_flush,
     input logic           [ListMax-1:0] slot_valid_q,
-    input logic           [        3:0] fg_stage_valid,
+    input logic           [        2:0] fg_stage_valid,
     input gal_engine_start_t            srch_tree_start,
     input gal_hyp_ctx_t      [     1:0] cons_eng_ctx
 );
@@ -76,8 +76,10 @@ module gal_tree_chk
   // nothing moves outside a decode
   a_no_surv_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !sort_eng_surv_valid);
+  // the first root read goes out with the start
   a_no_root_read_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !tree_rrec_root_rd_en);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(open_q || tree_crc_start_valid) |-> !tree_rrec_root_rd_en);
   a_no_sched_read_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !open_q |-> !tree_cons_sched_rd_en);
 
@@ -180,7 +182,7 @@ bind gal_tree gal_tree_chk u_tree_chk (
     .tree_node_flush          (tree_node_flush),
     .slot_valid_q             (slot_valid_q),
     .fg_stage_valid           ({
-      u_exec.op_issue_valid_q, u_exec.exec_fg_op_valid, u_fg.s1_valid_q, u_fg.s2_valid_q
+      u_exec.exec_fg_op_valid, u_fg.s1_valid_q, u_fg.s2_valid_q
     }),
     .srch_tree_start          (srch_tree_start),
     .cons_eng_ctx             (cons_eng_ctx)

@@ -58,6 +58,8 @@ module gal_tree
   logic [LogNW-1:0] exec_psum_merge_top;
   logic [ListMax-1:0][ListIdxW-1:0] ptr_fg_parent;
   logic [ListMax-1:0][FgWidth-1:0] psum_fg_left;
+  logic [LogNW-1:0] fg_psum_read_level;
+  logic [FgChunkSelW-1:0] fg_psum_read_chunk;
   // verilator lint_off UNUSEDSIGNAL
   // decode cycle and list-step counts, read by the engine testbench
   logic [CycleCountW-1:0] exec_cycle_count;
@@ -155,8 +157,8 @@ module gal_tree
       .exec_psum_merge_level(exec_psum_merge_level),
       .exec_psum_merge_top  (exec_psum_merge_top),
       .node_tree_x          (node_tree_x),
-      .exec_psum_read_level (exec_fg_op.level),
-      .exec_psum_read_chunk (exec_fg_op.chunk[FgChunkSelW-1:0]),
+      .fg_psum_read_level   (fg_psum_read_level),
+      .fg_psum_read_chunk   (fg_psum_read_chunk),
       .psum_fg_left         (psum_fg_left)
   );
 
@@ -176,6 +178,8 @@ module gal_tree
       .fg_node_llr_first       (tree_node_llr_first),
       .fg_node_llr_last        (tree_node_llr_last),
       .fg_node_llr             (tree_node_llr),
+      .fg_psum_read_level      (fg_psum_read_level),
+      .fg_psum_read_chunk      (fg_psum_read_chunk),
       .fg_busy                 (fg_busy)
   );
 

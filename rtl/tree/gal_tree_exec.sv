@@ -58,6 +58,62 @@ module gal_tree_exec
     EXEC_DRAIN
   } exec_state_e;
 
+  // one f/g operation of a descent and the position of the next one
+  typedef struct packed {
+    gal_fg_op_t op;
+    logic done;
+    logic [LogNW-1:0] next_level;
+    logic [FgChunkW-1:0] next_chunk;
+    logic next_from_root;
+  } exec_step_t;
+
+  function automatic exec_step_t step_make(
+      input logic [LogNW-1:0] level, input logic [FgChunkW-1:0] chunk, input logic first,
+      input logic [LogNW-1:0] node_level, input logic [DecLogNMax-1:0] node_base,
+      input logic [LogNW-1:0] n_log2);
+    exec_step_t step;
+    logic [FgChunkW-1:0] last_chunk;
+    last_chunk = '0;
+    if (level > LogNW'(FgLogWidth)) begin
+      last_chunk = FgChunkW'((1 << (level - LogNW'(FgLogWidth))) - 1);
+    end
+    step = '0;
+    step.op.level = level;
+    step.op.chunk = chunk;
+    if (node_level == n_log2) begin
+      step.op.op = FG_OP_PASS;
+      step.op.from_root = 1'b1;
+    end else begin
+      step.op.op = node_base[level[BaseBitW-1:0]] ? FG_OP_G : FG_OP_F;
+      step.op.from_root = (level + LogNW'(1)) == n_log2;
+    end
+    step.op.fwd_a = !first && (level < LogNW'(FgLogWidth));
+    step.op.fwd_b = !first && (level <= LogNW'(FgLogWidth));
+    step.op.to_node = level == node_level;
+    step.op.first_beat = step.op.to_node && (chunk == '0);
+    step.op.last_beat = step.op.to_node && (chunk == last_chunk);
+    step.done = step.op.last_beat;
+    if (chunk != last_chunk) begin
+      step.next_level = level;
+      step.next_chunk = chunk + FgChunkW'(1);
+      step.next_from_root = step.op.from_root;
+    end else begin
+      step.next_level = level - LogNW'(1);
+      step.next_chunk = '0;
+      step.next_from_root = 1'b0;
+    end
+    return step;
+  endfunction
+
+  // root rows of a step: the lower and upper half of its parent, or one row for a pass
+  function automatic logic [RootRowW-1:0] root_row_b(
+      input logic [FgChunkW-1:0] chunk, input logic pass, input logic [LogNW-1:0] n_log2);
+    if (pass || n_log2 <= LogNW'(FgLogWidth)) begin
+      return '0;
+    end
+    return RootRowW'(chunk) + RootRowW'(1 << (n_log2 - LogNW'(FgLogWidth + 1)));
+  endfunction
+
   exec_state_e state_q;
   logic start_buffer_q;
   logic [ListLogW-1:0] start_list_log2_q;
@@ -122,24 +178,20 @@ module gal_tree_exec
 
   // next node geometry
 
-  logic first_node;
   logic [DecLogNMax-1:0] next_base;
   logic [LogNW-1:0] next_top;
-  logic next_is_root;
   logic [DecLogNMax-1:0] cur_base;
 
-  assign first_node   = (cur_index_q == '0) && (state_q == EXEC_FETCH);
-  assign next_base    = DecLogNMax'(next_rec_q.index) << next_rec_q.level;
-  assign next_is_root = next_rec_q.level == n_log2_q;
-  assign cur_base     = DecLogNMax'(cur_rec_q.index) << cur_rec_q.level;
+  assign next_base = DecLogNMax'(next_rec_q.index) << next_rec_q.level;
+  assign cur_base  = DecLogNMax'(cur_rec_q.index) << cur_rec_q.level;
 
-  // top level of a descent: below the root for the first node, else the
-  // lowest set bit of the node's first position, where its g step is taken
+  // top level of a descent: the root for a one-node code, else the lowest set bit of the
+  // node's first position, where its g step is taken, and below the root for the first node
   always_comb begin
     next_top = n_log2_q - LogNW'(1);
-    if (next_is_root) begin
+    if (next_rec_q.level == n_log2_q) begin
       next_top = n_log2_q;
-    end else if (!first_node) begin
+    end else begin
       for (int level = DecLogNMax - 1; level >= 0; level--) begin
         if (next_base[level]) begin
           next_top = LogNW'(level);
@@ -161,42 +213,31 @@ module gal_tree_exec
     end
   end
 
-  // op sequencer
+  // op sequencer: the first step of a node issues with the advance, the rest from the descent
 
   logic [LogNW-1:0] op_level_q;
   logic [FgChunkW-1:0] op_chunk_q;
-  logic op_first_q;
-  logic [FgChunkW-1:0] op_last_chunk;
-  logic op_done;
-  gal_fg_op_t op_next;
-  logic op_issue_valid_q;
-  gal_fg_op_t op_issue_q;
+  exec_step_t lead_step;
+  exec_step_t desc_step;
+  gal_fg_op_t issue_op;
+  logic [FgChunkW-1:0] issue_next_chunk;
+  logic issue_next_from_root;
+  logic issue;
   logic [LogNW-1:0] issue_parent_level;
   logic [LlrRowW-1:0] issue_rd_row_a;
   logic [LlrRowW-1:0] issue_rd_row_b;
 
-  always_comb begin
-    op_last_chunk = '0;
-    if (op_level_q > LogNW'(FgLogWidth)) begin
-      op_last_chunk = FgChunkW'((1 << (op_level_q - LogNW'(FgLogWidth))) - 1);
-    end
-    op_done = (op_level_q == cur_rec_q.level) && (op_chunk_q == op_last_chunk);
+  assign lead_step = step_make(next_top, '0, 1'b1, next_rec_q.level, next_base, n_log2_q);
+  assign desc_step = step_make(op_level_q, op_chunk_q, 1'b0, cur_rec_q.level, cur_base, n_log2_q);
+  assign issue_op = advance ? lead_step.op : desc_step.op;
+  assign issue_next_chunk = advance ? lead_step.next_chunk : desc_step.next_chunk;
+  assign issue_next_from_root = advance ? lead_step.next_from_root : desc_step.next_from_root;
 
-    op_next = '0;
-    op_next.level = op_level_q;
-    op_next.chunk = op_chunk_q;
-    if (cur_rec_q.level == n_log2_q) begin
-      op_next.op = FG_OP_PASS;
-      op_next.from_root = 1'b1;
-    end else begin
-      op_next.op = cur_base[op_level_q[BaseBitW-1:0]] ? FG_OP_G : FG_OP_F;
-      op_next.from_root = (op_level_q + LogNW'(1)) == n_log2_q;
-    end
-    op_next.fwd_a = !op_first_q && (op_level_q < LogNW'(FgLogWidth));
-    op_next.fwd_b = !op_first_q && (op_level_q <= LogNW'(FgLogWidth));
-    op_next.to_node = op_level_q == cur_rec_q.level;
-    op_next.first_beat = op_next.to_node && (op_chunk_q == '0);
-    op_next.last_beat = op_next.to_node && (op_chunk_q == op_last_chunk);
+  assign issue_parent_level = issue_op.level + LogNW'(1);
+
+  always_comb begin
+    issue_rd_row_a = llr_level_row(issue_parent_level, issue_op.chunk);
+    issue_rd_row_b = issue_rd_row_a + llr_level_half(issue_parent_level);
   end
 
   // stop and queue room from gal_crc
@@ -215,26 +256,31 @@ module gal_tree_exec
   // main sequence
 
   logic abort_now;
-
-  assign abort_now = srch_eng_abort && (state_q != EXEC_IDLE) && (state_q != EXEC_DRAIN);
   logic cur_node_last;
   logic node_done_q;
   logic node_done;
+  logic root_ready_q;
+  logic lead_prefetch;
+  logic drain_empty;
+
+  assign abort_now = srch_eng_abort && (state_q != EXEC_IDLE) && (state_q != EXEC_DRAIN);
 
   assign cur_node_last = (cur_index_q + SchedCountW'(1)) == node_count_q;
   assign node_done = node_end || node_done_q;
-  assign advance = !abort_now && next_valid_q
-      && ((state_q == EXEC_FETCH) || ((state_q == EXEC_EVAL) && node_done && !cur_node_last));
 
-  // row addresses of the waiting op, registered beside it so that the parent rows are read
-  // from registers in gal_tree_fg's first stage
+  // the root read of a node's first step goes out in the cycle before the step, so a node
+  // that starts at the root waits until the read is under way
+  assign advance = !abort_now && next_valid_q && ((state_q == EXEC_FETCH) ||
+      ((state_q == EXEC_EVAL) && node_done && !cur_node_last &&
+       (!lead_step.op.from_root || root_ready_q)));
 
-  assign issue_parent_level = op_issue_q.level + LogNW'(1);
+  assign issue = !abort_now && !stop_seen && (advance || (state_q == EXEC_DESCEND));
 
-  always_comb begin
-    issue_rd_row_a = llr_level_row(issue_parent_level, op_issue_q.chunk);
-    issue_rd_row_b = issue_rd_row_a + llr_level_half(issue_parent_level);
-  end
+  assign lead_prefetch = (state_q == EXEC_EVAL) && next_valid_q && lead_step.op.from_root
+      && !advance && !abort_now && !stop_seen;
+
+  // nothing of the decode is left in the f/g pipeline or gal_node after this cycle
+  assign drain_empty = !fg_busy && !node_tree_busy && !exec_fg_op_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,14 +294,11 @@ module gal_tree_exec
       cur_index_q <= '0;
       op_level_q <= '0;
       op_chunk_q <= '0;
-      op_first_q <= 1'b0;
       tree_srch_start_ready <= 1'b0;
       tree_crc_start_valid <= 1'b0;
       tree_crc_start <= '0;
       tree_crc_end_valid <= 1'b0;
       tree_crc_end_aborted <= 1'b0;
-      op_issue_valid_q <= 1'b0;
-      op_issue_q <= '0;
       exec_fg_op_valid <= 1'b0;
       exec_fg_op <= '0;
       exec_fg_parent_level <= '0;
@@ -265,6 +308,7 @@ module gal_tree_exec
       tree_rrec_root_rd_buffer <= 1'b0;
       tree_rrec_root_rd_row_a <= '0;
       tree_rrec_root_rd_row_b <= '0;
+      root_ready_q <= 1'b0;
       exec_ptr_claim_valid <= 1'b0;
       exec_ptr_claim_low <= '0;
       exec_ptr_claim_high <= '0;
@@ -281,7 +325,6 @@ module gal_tree_exec
       tree_srch_start_ready <= 1'b0;
       tree_crc_start_valid <= 1'b0;
       tree_crc_end_valid <= 1'b0;
-      op_issue_valid_q <= 1'b0;
       tree_rrec_root_rd_en <= 1'b0;
       exec_ptr_claim_valid <= 1'b0;
       tree_node_start <= 1'b0;
@@ -300,14 +343,29 @@ module gal_tree_exec
         end
       end
 
-      // an op waits one cycle for its root row, so gal_tree_fg takes the row from a register.
-      // the waiting op is dropped when the decode ends, so the drain is no longer than before
-      exec_fg_op_valid <= op_issue_valid_q && !abort_now && !stop_seen;
-      if (op_issue_valid_q) begin
-        exec_fg_op <= op_issue_q;
+      // f/g step, with its parent level and row addresses registered beside it
+      exec_fg_op_valid <= issue;
+      if (issue) begin
+        exec_fg_op <= issue_op;
         exec_fg_parent_level <= issue_parent_level;
         exec_fg_rd_row_a <= issue_rd_row_a;
         exec_fg_rd_row_b <= issue_rd_row_b;
+      end
+
+      // root rows of the step that issues in the next cycle
+      root_ready_q <= lead_prefetch;
+      if (issue && issue_next_from_root) begin
+        tree_rrec_root_rd_en <= 1'b1;
+        tree_rrec_root_rd_buffer <= start_buffer_q;
+        tree_rrec_root_rd_row_a <= RootRowW'(issue_next_chunk);
+        tree_rrec_root_rd_row_b <= root_row_b(
+            issue_next_chunk, issue_op.op == FG_OP_PASS, n_log2_q
+        );
+      end else if (lead_prefetch) begin
+        tree_rrec_root_rd_en <= 1'b1;
+        tree_rrec_root_rd_buffer <= start_buffer_q;
+        tree_rrec_root_rd_row_a <= '0;
+        tree_rrec_root_rd_row_b <= root_row_b('0, lead_step.op.op == FG_OP_PASS, n_log2_q);
       end
 
       // codeword merge of a finished node, one cycle after its last survivors
@@ -319,6 +377,7 @@ module gal_tree_exec
       case (state_q)
         EXEC_IDLE: begin
           tree_srch_start_ready <= crc_tree_room;
+          tree_node_flush <= 1'b0;
           if (start_take) begin
             tree_srch_start_ready <= 1'b0;
             start_buffer_q <= srch_tree_start.buffer;
@@ -330,14 +389,23 @@ module gal_tree_exec
             tree_crc_start_valid <= 1'b1;
             tree_crc_start <= srch_tree_start;
             tree_node_start <= 1'b1;
-            tree_node_flush <= 1'b0;
             exec_cycle_count <= CycleCountW'(1);
             exec_step_count <= '0;
             state_q <= srch_eng_abort ? EXEC_DRAIN : EXEC_FETCH;
+            // the first step always reads the root, so its rows go out with the start
+            tree_rrec_root_rd_en <= !srch_eng_abort;
+            tree_rrec_root_rd_buffer <= srch_tree_start.buffer;
+            tree_rrec_root_rd_row_a <= '0;
+            tree_rrec_root_rd_row_b <= root_row_b(
+                '0,
+                cons_tree_sched_first[srch_tree_start.buffer].level
+                    == cons_eng_ctx[srch_tree_start.buffer].n_log2,
+                cons_eng_ctx[srch_tree_start.buffer].n_log2
+            );
           end
         end
 
-        EXEC_FETCH, EXEC_EVAL: begin
+        EXEC_FETCH, EXEC_EVAL, EXEC_DESCEND: begin
           if (abort_now) begin
             aborted_q <= 1'b1;
             tree_node_flush <= 1'b1;
@@ -345,6 +413,12 @@ module gal_tree_exec
           end else if (stop_seen) begin
             tree_node_flush <= 1'b1;
             state_q <= EXEC_DRAIN;
+            if (drain_empty) begin
+              tree_crc_end_valid <= 1'b1;
+              tree_crc_end_aborted <= aborted_q;
+              exec_decode_done <= 1'b1;
+              state_q <= EXEC_IDLE;
+            end
           end else if (state_q == EXEC_EVAL && node_done && cur_node_last) begin
             state_q <= EXEC_LAST;
           end else if (advance) begin
@@ -352,9 +426,13 @@ module gal_tree_exec
             if (state_q == EXEC_EVAL) begin
               cur_index_q <= cur_index_q + SchedCountW'(1);
             end
-            op_level_q <= next_top;
-            op_chunk_q <= '0;
-            op_first_q <= 1'b1;
+            op_level_q <= lead_step.next_level;
+            op_chunk_q <= lead_step.next_chunk;
+            if (lead_step.op.op != FG_OP_PASS) begin
+              exec_ptr_claim_valid <= 1'b1;
+              exec_ptr_claim_low   <= next_rec_q.level;
+              exec_ptr_claim_high  <= next_top;
+            end
             tree_node_cmd.node_class <= next_rec_q.node_class;
             tree_node_cmd.level <= next_rec_q.level;
             tree_node_cmd.bit_base <= next_base;
@@ -362,44 +440,12 @@ module gal_tree_exec
             tree_node_cmd.decode_last <= (state_q == EXEC_EVAL)
                 ? ((cur_index_q + SchedCountW'(2)) == node_count_q)
                 : (node_count_q == SchedCountW'(1));
-            state_q <= EXEC_DESCEND;
-          end
-        end
-
-        EXEC_DESCEND: begin
-          if (abort_now) begin
-            aborted_q <= 1'b1;
-            tree_node_flush <= 1'b1;
-            state_q <= EXEC_DRAIN;
-          end else if (stop_seen) begin
-            tree_node_flush <= 1'b1;
-            state_q <= EXEC_DRAIN;
-          end else begin
-            op_issue_valid_q <= 1'b1;
-            op_issue_q <= op_next;
-            if (op_next.from_root) begin
-              tree_rrec_root_rd_en <= 1'b1;
-              tree_rrec_root_rd_buffer <= start_buffer_q;
-              tree_rrec_root_rd_row_a <= RootRowW'(op_chunk_q);
-              tree_rrec_root_rd_row_b <= '0;
-              if (op_next.op != FG_OP_PASS && n_log2_q > LogNW'(FgLogWidth)) begin
-                tree_rrec_root_rd_row_b <= RootRowW'(op_chunk_q)
-                    + RootRowW'(1 << (n_log2_q - LogNW'(FgLogWidth + 1)));
-              end
-            end
-            if (op_first_q && op_next.op != FG_OP_PASS) begin
-              exec_ptr_claim_valid <= 1'b1;
-              exec_ptr_claim_low   <= cur_rec_q.level;
-              exec_ptr_claim_high  <= op_level_q;
-            end
-            op_first_q <= 1'b0;
-            if (op_done) begin
+            state_q <= lead_step.done ? EXEC_EVAL : EXEC_DESCEND;
+          end else if (state_q == EXEC_DESCEND) begin
+            op_level_q <= desc_step.next_level;
+            op_chunk_q <= desc_step.next_chunk;
+            if (desc_step.done) begin
               state_q <= EXEC_EVAL;
-            end else if (op_chunk_q != op_last_chunk) begin
-              op_chunk_q <= op_chunk_q + FgChunkW'(1);
-            end else begin
-              op_chunk_q <= '0;
-              op_level_q <= op_level_q - LogNW'(1);
             end
           end
         end
@@ -411,14 +457,24 @@ module gal_tree_exec
           if (stop_seen) begin
             tree_node_flush <= 1'b1;
             state_q <= EXEC_DRAIN;
+            if (drain_empty) begin
+              tree_crc_end_valid <= 1'b1;
+              tree_crc_end_aborted <= aborted_q || srch_eng_abort;
+              exec_decode_done <= 1'b1;
+              state_q <= EXEC_IDLE;
+            end
           end else if (node_tree_bits_valid) begin
-            state_q <= EXEC_DRAIN;
+            // the last node's bits leave gal_node in this cycle, so the end follows them
+            tree_crc_end_valid <= 1'b1;
+            tree_crc_end_aborted <= aborted_q || srch_eng_abort;
+            exec_decode_done <= 1'b1;
+            state_q <= EXEC_IDLE;
           end
         end
 
         EXEC_DRAIN: begin
           tree_node_flush <= 1'b1;
-          if (!fg_busy && !node_tree_busy && !exec_fg_op_valid && !op_issue_valid_q) begin
+          if (drain_empty) begin
             tree_crc_end_valid <= 1'b1;
             tree_crc_end_aborted <= aborted_q;
             tree_node_flush <= 1'b0;

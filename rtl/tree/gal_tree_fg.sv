@@ -1,22 +1,24 @@
 module gal_tree_fg
   import gal_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             exec_fg_op_valid,
-    input  gal_fg_op_t                                       exec_fg_op,
-    input  logic       [LlrRowW-1:0]                         exec_fg_rd_row_a,
-    input  logic       [LlrRowW-1:0]                         exec_fg_rd_row_b,
-    input  logic       [ListMax-1:0]                         slot_valid,
-    input  logic       [ListMax-1:0][ListIdxW-1:0]           ptr_fg_parent,
-    input  logic       [ListMax-1:0][ FgWidth-1:0]           psum_fg_left,
-    input  logic       [FgWidth-1:0][    LlrW-1:0]           rrec_tree_root_rd_data_a,
-    input  logic       [FgWidth-1:0][    LlrW-1:0]           rrec_tree_root_rd_data_b,
-    output logic                                             fg_node_llr_valid,
-    output logic                                             fg_node_llr_first,
-    output logic                                             fg_node_llr_last,
-    output logic       [ListMax-1:0][ FgWidth-1:0][LlrW-1:0] fg_node_llr,
-    output logic                                             fg_busy
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 exec_fg_op_valid,
+    input  gal_fg_op_t                                           exec_fg_op,
+    input  logic       [    LlrRowW-1:0]                         exec_fg_rd_row_a,
+    input  logic       [    LlrRowW-1:0]                         exec_fg_rd_row_b,
+    input  logic       [    ListMax-1:0]                         slot_valid,
+    input  logic       [    ListMax-1:0][ListIdxW-1:0]           ptr_fg_parent,
+    input  logic       [    ListMax-1:0][ FgWidth-1:0]           psum_fg_left,
+    input  logic       [    FgWidth-1:0][    LlrW-1:0]           rrec_tree_root_rd_data_a,
+    input  logic       [    FgWidth-1:0][    LlrW-1:0]           rrec_tree_root_rd_data_b,
+    output logic                                                 fg_node_llr_valid,
+    output logic                                                 fg_node_llr_first,
+    output logic                                                 fg_node_llr_last,
+    output logic       [    ListMax-1:0][ FgWidth-1:0][LlrW-1:0] fg_node_llr,
+    output logic       [      LogNW-1:0]                         fg_psum_read_level,
+    output logic       [FgChunkSelW-1:0]                         fg_psum_read_chunk,
+    output logic                                                 fg_busy
 );
 
   typedef logic [FgWidth-1:0][LlrW-1:0] llr_row_t;
@@ -66,14 +68,7 @@ module gal_tree_fg
     return (a[LlrW-1] ^ b[LlrW-1]) ? LlrW'(-mag_min) : mag_min;
   endfunction
 
-  function automatic logic [LlrW-1:0] fg_g(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
-                                           input logic u);
-    logic signed [LlrW:0] sum;
-    logic signed [LlrW:0] a_ext;
-    logic signed [LlrW:0] b_ext;
-    a_ext = {a[LlrW-1], a};
-    b_ext = {b[LlrW-1], b};
-    sum   = u ? (b_ext - a_ext) : (b_ext + a_ext);
+  function automatic logic [LlrW-1:0] llr_sat(input logic signed [LlrW:0] sum);
     if (sum > (LlrW + 1)'(LlrMaxVal)) begin
       return LlrW'(LlrMaxVal);
     end
@@ -81,6 +76,21 @@ module gal_tree_fg
       return LlrW'(-LlrMaxVal);
     end
     return sum[LlrW-1:0];
+  endfunction
+
+  // both sums are formed and the partial-sum bit only selects one, because it comes through
+  // the partial-sum read of this stage and arrives after the llrs
+  function automatic logic [LlrW-1:0] fg_g(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
+                                           input logic u);
+    logic signed [LlrW:0] a_ext;
+    logic signed [LlrW:0] b_ext;
+    logic [LlrW-1:0] sum_plus;
+    logic [LlrW-1:0] sum_minus;
+    a_ext = {a[LlrW-1], a};
+    b_ext = {b[LlrW-1], b};
+    sum_plus = llr_sat(b_ext + a_ext);
+    sum_minus = llr_sat(b_ext - a_ext);
+    return u ? sum_minus : sum_plus;
   endfunction
 
   // stage 1: root rows, or a read through each path's parent pointer
@@ -93,7 +103,6 @@ module gal_tree_fg
   gal_fg_op_t s1_op_q;
   llr_row_t [ListMax-1:0] s1_a_q;
   llr_row_t [ListMax-1:0] s1_b_q;
-  logic [ListMax-1:0][FgWidth-1:0] s1_left_q;
   llr_row_t [ListMax-1:0] s1_a;
   llr_row_t [ListMax-1:0] s1_b;
 
@@ -141,14 +150,18 @@ module gal_tree_fg
 
   always_ff @(posedge clk) begin
     if (exec_fg_op_valid) begin
-      s1_op_q   <= exec_fg_op;
-      s1_a_q    <= s1_a;
-      s1_b_q    <= s1_b;
-      s1_left_q <= psum_fg_left;
+      s1_op_q <= exec_fg_op;
+      s1_a_q  <= s1_a;
+      s1_b_q  <= s1_b;
     end
   end
 
-  // stage 2: f, g or pass, with the previous result forwarded
+  // stage 2: f, g or pass, with the previous result forwarded. the partial sums are read here
+  // rather than in stage 1, so a node's first step can issue with its parent's last survivors
+  // while the parent's codeword is merged in the cycle after them
+
+  assign fg_psum_read_level = s1_op_q.level;
+  assign fg_psum_read_chunk = s1_op_q.chunk[FgChunkSelW-1:0];
 
   logic s2_valid_q;
   logic s2_to_node_q;
@@ -178,7 +191,7 @@ module gal_tree_fg
       for (int lane = 0; lane < FgWidth; lane++) begin
         case (s1_op_q.op)
           FG_OP_F: out[path][lane] = fg_f(a[lane], b[lane]);
-          FG_OP_G: out[path][lane] = fg_g(a[lane], b[lane], s1_left_q[path][lane]);
+          FG_OP_G: out[path][lane] = fg_g(a[lane], b[lane], psum_fg_left[path][lane]);
           default: out[path][lane] = a[lane];
         endcase
       end

@@ -11,8 +11,8 @@ module gal_tree_psum
     input  logic [    LogNW-1:0]               exec_psum_merge_level,
     input  logic [    LogNW-1:0]               exec_psum_merge_top,
     input  logic [  ListMax-1:0][ NodeMax-1:0] node_tree_x,
-    input  logic [    LogNW-1:0]               exec_psum_read_level,
-    input  logic [ChunkSelW-1:0]               exec_psum_read_chunk,
+    input  logic [    LogNW-1:0]               fg_psum_read_level,
+    input  logic [ChunkSelW-1:0]               fg_psum_read_chunk,
     output logic [  ListMax-1:0][ FgWidth-1:0] psum_fg_left
 );
 
@@ -68,7 +68,7 @@ module gal_tree_psum
       always_comb begin
         for (int slot = 0; slot < ListMax; slot++) begin
           left_by_level[level][slot] =
-              psum_q[slot][FgWidth*exec_psum_read_chunk[ChunkW-1:0]+:FgWidth];
+              psum_q[slot][FgWidth*fg_psum_read_chunk[ChunkW-1:0]+:FgWidth];
         end
       end
     end else begin : g_single
@@ -80,6 +80,6 @@ module gal_tree_psum
     end
   end
 
-  assign psum_fg_left = left_by_level[exec_psum_read_level];
+  assign psum_fg_left = left_by_level[fg_psum_read_level];
 
 endmodule
