@@ -105,7 +105,7 @@ module gal_tree_exec
     return step;
   endfunction
 
-  // root rows of a step: the lower and upper half of its parent, or one row for a pass
+  // second root row of a step, the upper half of its parent, and none for a pass
   function automatic logic [RootRowW-1:0] root_row_b(
       input logic [FgChunkW-1:0] chunk, input logic pass, input logic [LogNW-1:0] n_log2);
     if (pass || n_log2 <= LogNW'(FgLogWidth)) begin
