@@ -629,11 +629,13 @@ The default thresholds for software are 0x5600 (0.336) for codes in
 repetition mode and 0x5500 (0.332) for punctured and shortened codes. The
 RTL has no default and uses the descriptor's values.
 
-The RTL tests only the one slot that decides. In the cycle after a node's
-last CRC update it selects the best unflagged slot and takes its metric and
-reliability sum. Four pipeline stages then form B, one product on each side
-in two halves, and the comparison. A threshold of zero disables the
-comparison, and a decode with every valid path flagged stops without it.
+The RTL forms both sides of the test for every slot, because a slot's metric,
+reliability sum and the accumulator are settled by the node's survivor map,
+before the node's bits arrive. Each product is formed in two halves in the
+cycle after the map, and the halves are added in the next. In the cycle after
+the node's last CRC update the RTL selects the best unflagged slot and
+compares that slot's two sides. A threshold of zero disables the comparison,
+and a decode with every valid path flagged stops without it.
 
 Figures
 ~~~~~~~
@@ -1026,23 +1028,28 @@ RNTI index and metric zero. The end event of a decode waits in gal_crc for
 the stop test of the last node, so the last node's test decides the verdict
 as in the model.
 
-The rule test starts in the cycle in which the slots hold the node's bits.
-The accumulator and the decided count are settled by then, because a node's
-reliabilities and survivor map reach gal_crc before its bits, so the
-accumulator's two partial products are registered in that cycle beside the
-winner's metric and reliability. The winner's metric and reliability are
-multiplied in the next cycle, the four partial products of the left side
-and the two of the right side are summed in the third, and the comparison
-drives the registered stop pulse.
+A node's reliabilities and survivor map reach gal_crc before its bits, so
+the accumulator, the decided count and every slot's metric and reliability
+sum are settled before the CRC update. gal_crc_abandon therefore forms both
+sides of the rule for all slots behind each survivor map. The partial
+products are registered in the cycle after the map and summed in the next.
+The node's last group of bits must not reach the slots in the cycle right
+after the map, and gal_crc holds it for one cycle when it would, which
+happens only after the queue has backed up. In the cycle in which the slots
+hold the node's bits, the best unflagged slot is selected and its two sides
+are compared, and the result drives the registered stop pulse. The end event
+of the decode is held in that cycle.
 
 gal_tree treats the pulse as an abort without the abort flag. A node whose
-first list step would issue in the cycle of the pulse is held back. gal_tree
-then flushes gal_node, lets the f/g pipeline and the node in progress drain,
-and sends the end event from the last drain cycle, at most 8 cycles after
-the pulse. The engine may have run list steps of later nodes by the time of
-the pulse, and their results are dropped. The verdict follows once gal_crc
-has passed the decode's remaining queue entries and its output stage is
-free.
+first list step would issue in the cycle of the pulse is held back. When the
+f/g pipeline is empty and gal_node is idle or still preparing the next
+node, gal_tree flushes gal_node for one cycle and sends the end event in the
+cycle after the pulse. Otherwise it flushes gal_node, lets the f/g pipeline
+and the node in progress drain, and sends the end event from the last drain
+cycle, at most 8 cycles after the pulse. The engine may have run list steps
+of later nodes by the time of the pulse, and their results are dropped. The
+verdict follows once gal_crc has passed the decode's remaining queue entries
+and its output stage is free.
 
 .. list-table:: Stop latency
    :header-rows: 1
@@ -1054,26 +1061,23 @@ free.
    * - Node bits from gal_node until the slots hold them
      - 3, plus one per further group of 8 u positions and any wait in the
        queue
-   * - Slot selection
-     - 1
-   * - Rule test
-     - 2
-   * - Stop pulse
+   * - Slot selection and comparison, to the registered stop pulse
      - 1
    * - Stop pulse to the end event
-     - at most 8
+     - 1 with nothing in flight, at most 8
    * - End event to the next start, with the next hypothesis loaded
      - 1
 
 Hypothesis hand-off
 ~~~~~~~~~~~~~~~~~~~
 
-gal_tree takes a new start in the cycle after its end event. gal_srch
-offers the next loaded hypothesis in the cycle in which that end event
-arrives, so when the front end keeps up, the engine accepts the next start
-1 cycle after the end event. gal_cons keeps the first schedule record of
-each buffer in a register, so the engine takes the first node with the
-start and fetches the later records from the schedule memory.
+A decode that runs to its last node sends its end event in the cycle after
+the last node's bits leave gal_node. gal_tree takes a new start in the cycle
+after its end event. gal_srch offers the next loaded hypothesis in the cycle
+in which that end event arrives, so when the front end keeps up, the engine
+accepts the next start 1 cycle after the end event. gal_cons keeps the first
+schedule record of each buffer in a register, so the engine takes the first
+node with the start and fetches the later records from the schedule memory.
 
 gal_crc finishes the previous decode behind the new one. Its queue holds the
 previous decode's remaining events and then the new start. It copies a
@@ -1125,13 +1129,20 @@ with asynchronous reads.
 
 An f/g step passes through two stages of ``gal_tree_fg``. The first selects
 the parent rows and their lanes, and the second applies f or g, writes the
-child row and passes it to the next step or to gal_node. Every step waits
-one cycle in ``gal_tree_exec`` after its issue, when a step from the root
-sends its read to gal_rrec. The root rows are then registered in the first
-stage like a path's own rows, so f and g always start from registers. The
-parent level and the row addresses of a step are computed while it waits and
-registered beside it, so the first stage starts from registers too. A
-waiting step is dropped when the decode is aborted or stopped.
+child row and passes it to the next step or to gal_node. ``gal_tree_exec``
+registers every step with its parent level and row addresses, so the first
+stage starts from registers. The root rows of a step from the root are read
+one cycle ahead. ``gal_tree_exec`` sends the read in the cycle before the
+step issues and gal_rrec registers the rows, so f and g always start from
+registers. The first root read of a decode goes out with the start, and the
+read for a node that starts at the root goes out while the node before it
+runs its list steps.
+
+The first step of a node issues in the cycle of the previous node's last
+survivors. The previous node's codeword is merged into the partial sums in
+the next cycle, so the second stage reads the partial sums, not the first.
+The second stage forms both sums of g, and the partial-sum bit selects one
+of them. No step is issued once the decode is aborted or stopped.
 
 Node preparation
 ~~~~~~~~~~~~~~~~
@@ -1180,19 +1191,25 @@ Measured figures
      - Measured
      - Budget or target
    * - Benchmark decode (N = 512, K = 64, E = 432, L = 8), start to verdict
-     - 412 cycles, 45 list steps
+     - 367 cycles, 45 list steps
      - at most 1,300 cycles
    * - List-step loop
      - 4 to 5 cycles
      - 6 cycles
+   * - Accepted start to the first candidates, benchmark code
+     - 12 cycles
+     - none
    * - Last survivors of a node to the first candidates of the next
-     - 9.5 to 10.1 cycles mean per test, 18 at most
+     - 7.7 to 8.1 cycles mean per test, 16 at most
+     - none
+   * - Last survivors of the stopping node to the stop pulse, benchmark code
+     - 6 cycles
      - none
    * - Queue occupancy, benchmark test
-     - 1 entry at most
+     - 2 entries at most
      - below 8
    * - Queue occupancy, every test
-     - 2 entries at most
+     - 3 entries at most
      - below 8
    * - Stop pulse to the end event
      - 7 cycles at most
@@ -1201,7 +1218,7 @@ Measured figures
      - 13 cycles at most
      - none
    * - Stop pulse to the next start, starts back to back
-     - 3.9 and 4.0 cycles mean (seeds 1 and 2), 3 to 14 cycles
+     - 2.5 and 2.6 cycles mean (seeds 1 and 2), 2 to 14 cycles
      - none
    * - List steps started after the stopping node
      - 2 at most
@@ -1210,10 +1227,10 @@ Measured figures
        decode of the same code, engine period (start to the next start,
        the last decode to its verdict), 40 frames back to back per level,
        E = 432, 864 and 1,728
-     - 53.2%, 42.5% and 41.6% (seed 1), 50.3%, 44.3% and 43.3% (seed 2)
+     - 45.9%, 45.0% and 37.5% (seed 1), 48.0%, 43.8% and 38.8% (seed 2)
      - at most 45%
    * - The same, each decode alone from start to verdict
-     - 50.8%, 45.4% and 43.1% (seed 1), 45.1%, 43.6% and 44.0% (seed 2)
+     - 47.8%, 42.3% and 39.1% (seed 1), 46.0%, 47.1% and 40.4% (seed 2)
      - none
 
 The queue figures cover every test of ``make test-engine``, including the
@@ -1222,18 +1239,23 @@ with the default threshold, and the tests of random codes from N = 32 to 512.
 ``gal_crc_chk`` fails a run on a queue overflow, and ``gal_tree_chk`` on an
 end later than 8 cycles after a stop.
 
+The two figures of the benchmark code that name no test were read from the
+event log of the ``noise`` test (seed 1, ``+EVENTLOG=1``) and hold for all
+243 of its decodes and all 240 of its stops.
+
 The ``noise`` test measures the engine alone. Its testbench holds the next
 hypothesis ready, as a front end that keeps up would, and the full decode in
 the denominator is measured from start to verdict. The engine period at
-E = 432 misses the target. Most of the gap is the time between nodes, about
-10 cycles where the cycle count of `Decode cycle count`_ budgets the descent
-alone, and the 14 cycles from a start to the first candidates, while a
-stopped decode now costs about 13 cycles from its stopping node's last
-survivors to the next start (9 to the stop pulse by the table above and 4
-more). No run has split the gap further. The 40 frames per level are a small
-sample, and the frames drawn depend on the engine's timing, because the
-testbench draws from one random stream every cycle, so a change of timing
-also changes the sample.
+E = 432 misses the target with both seeds. The remaining fixed cost of a
+stopped decode is the 12 cycles from a start to the first candidates, about
+8 cycles between nodes where the cycle count of `Decode cycle count`_
+budgets the descent alone (2 cycles for a descent of one step), and 8 cycles
+from the stopping node's last survivors to the next start (6 to the stop
+pulse and 2 more). Most of the time between nodes is gal_node's preparation
+and the two f/g stages. The 40 frames per level are a small sample, and the
+frames drawn depend on the engine's timing, because the testbench draws from
+one random stream every cycle, so a change of timing also changes the
+sample.
 
 Cycles per list step, from a node's first candidates to its last survivors,
 over the ``cover`` test (seed 1):
@@ -1246,45 +1268,45 @@ over the ``cover`` test (seed 1):
      - List steps
      - Cycles per list step
    * - RATE0
-     - 125
-     - 125
+     - 100
+     - 100
      - 4.00
    * - RATE1
-     - 56
-     - 171
+     - 46
+     - 116
      - 4.00
    * - REP
-     - 212
-     - 212
+     - 166
+     - 166
      - 4.00
    * - SPC
-     - 143
-     - 469
+     - 103
+     - 343
      - 4.70
    * - TYPE1
-     - 41
-     - 41
+     - 34
+     - 34
      - 4.00
    * - TYPE2
-     - 45
-     - 45
+     - 27
+     - 27
      - 4.00
    * - TYPE3
-     - 23
-     - 118
-     - 4.81
+     - 25
+     - 158
+     - 4.84
    * - TYPE4
-     - 28
-     - 184
-     - 4.85
+     - 27
+     - 188
+     - 4.86
    * - TYPE5
-     - 138
-     - 138
+     - 107
+     - 107
      - 4.00
 
 A single-step node costs 4 cycles in the loop. The parity classes take a
 fifth cycle on every step after the first, in which the next pair flip is
-chosen. The benchmark decode takes 412 cycles against the model's count of
+chosen. The benchmark decode takes 367 cycles against the model's count of
 341, which leaves out the verdict output.
 
 The ``cover`` test fails unless every class at sizes 8, 16 and 32 is

@@ -165,7 +165,7 @@ figures). A run on an idle two-core machine has not been made.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 412 cycles, 45 list steps | `test-engine` (bench) |
+| decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 367 cycles, 45 list steps | `test-engine` (bench) |
 | the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 485 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 499 from the last LLR beat to the result write, 550 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,104 hits, 896 misses, 34,834 checks), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
@@ -175,7 +175,7 @@ figures). A run on an idle two-core machine has not been made.
 | the same, short run in CI | at most 45% | 45.6% and 45.2% at levels 4 and 16 (fail), level 8 under 45%, over 16 hypotheses per level | `test-top` (search_noise_time) |
 | noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit, measured before the hand-off and the kept schedule and not repeated since | `test-top-noise` |
 | the same, short run in CI | at most 45% | 46.6%, 39.6% and 40.0% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
-| the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 53.2%, 42.5% and 41.6% (seed 1), 50.3%, 44.3% and 43.3% (seed 2), 40 frames each, against a full decode of 412 cycles | `test-engine` (noise) |
+| the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 45.9%, 45.0% and 37.5% (seed 1), 48.0%, 43.8% and 38.8% (seed 2), 40 frames each, against a full decode of 367 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16 | at most 45% | 40.1%, 35.7% and 35.6%, counted in list steps | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.158 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
@@ -217,22 +217,30 @@ says how many of its sources are newer.
 | gal_cons | +816 ps | registers to the output ports | 65,090 | 10,867 | gal_cons_rank 27,189 cells (3,860 um2), gal_cons_pi 27,113 cells (3,298 um2) | `synth SYNTH_TOP=gal_cons`, RTL of a74b32a |
 | gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | earlier run |
 | gal_node | +31 ps | magnitude registers of gal_node_prep through the 32-lane compare, its popcount and the flip-list selection to the lane tables of gal_node_spc | 577,025 | 67,641 | eight gal_node_prep of 3,385 um2, eight gal_node_rep of 2,160 um2 | earlier run of the current gal_node |
-| gal_crc | +302 ps | to a gal_crc_col register | 96,900 | 11,746 | gal_crc_path 41,949 cells (5,029 um2), the report queue 15,915 cells (2,357 um2) | `synth SYNTH_TOP=gal_crc`, RTL of f7c5dbf |
+| gal_crc | +264 ps | to a gal_crc_col register | 123,837 | 15,026 | gal_crc_path 68,648 cells (8,290 um2) with both sides of the abandonment rule for every slot, gal_crc_col 18,931 cells (2,054 um2) | `synth SYNTH_TOP=gal_crc`, RTL of 945ac03 |
 | gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells (4,155 um2), gal_enc_load 23,184 cells (2,884 um2) | `synth SYNTH_TOP=gal_enc`, RTL of 99c5767 |
 
-The rows marked as earlier runs come from runs before this tree, and both
-are of the current RTL of their unit. The other eight were synthesized from
+The rows marked as earlier runs come from runs before this tree. gal_node's
+is of its current RTL, and gal_tree's is not (see below). gal_crc was
+synthesized from commit 945ac03. The other seven were synthesized from
 the tree at commit c4acb74, in which gal_dma holds `m_axi_wlast` and its
 write-response errors at 0 while their valid is low, or from its merge with
 the node and sort changes, which leaves their RTL as it was. The RTL column
 names the last commit that changed each unit's sources. gal_sort's logic has
 since moved into gal_sort_core, so its netlist is of the RTL before that
-move. gal_top's own netlist holds 5 cells. gal_srch, gal_cons and gal_crc
+move. gal_top's own netlist holds 5 cells. gal_srch, gal_cons and gal_tree
 changed after their runs: gal_srch offers the next hypothesis at the
-engine's end event, gal_cons keeps a built schedule, gal_tree sends its end
-event from the last drain cycle, and gal_crc_abandon makes its rule test in
-two cycles with a multiply in the selection cycle. Their rows are of the RTL
-before those changes, and the new paths have not been timed.
+engine's end event, gal_cons keeps a built schedule, and gal_tree issues a
+node's first f/g step with the previous node's last survivors and its
+other steps without a wait cycle, reads the root rows a cycle ahead, reads
+the partial sums in the second f/g stage and ends a stopped decode without
+a drain cycle when nothing is in flight. Their rows are of the RTL before
+those changes, and the new paths have not been timed. gal_tree's new
+register-to-register paths were judged from the RTL against its stage
+structure only. The step registers of gal_tree_exec now take the row
+addresses of the step in the issue cycle, and the second f/g stage takes the
+partial-sum read beside the forward multiplexers and adders, with one 2:1
+multiplexer per lane after them.
 
 `make synth-top` has not completed, so there is no whole-design slack. The
 gal_tree synthesis that it needs ran for almost three hours on a shared
@@ -268,7 +276,7 @@ unit timed alone (a port stage includes the 500 ps port delay):
 | ports to the first register | gal_tree | +528 ps |
 | register to register (f/g stages, pointers, partial sums) | gal_tree | +284 ps |
 | registers to the node LLR ports | gal_tree | +876 ps |
-| ports to the first register | gal_crc | +281 ps |
+| ports to the first register | gal_crc | +284 ps |
 | registers to the ports | gal_crc | +895 ps |
 
 ## Layout
