@@ -40,12 +40,13 @@ that covers the finding, or says plainly that none exists yet.
        decode taken 1 cycle after a stopped decode's end and gal_crc's
        verdict behind it. ``make test-srch`` and ``make test-cons`` cover
        that hand-off and the kept schedule of a repeated code, and every
-       search test of ``make test-top`` runs both. At E = 432 the engine period misses the target (50.3%
-       and 53.2% over two seeds of 40 frames), and at E = 864 and 1,728 it
-       is met in both seeds. ``make test-top-noise`` and ``make test-top``
+       search test of ``make test-top`` runs both. At E = 432 the engine
+       period misses the target (45.9% and 48.0% over two seeds of 40
+       frames), at E = 864 it is 45.0% and 43.8%, and at E = 1,728 it is met
+       in both seeds. ``make test-top-noise`` and ``make test-top``
        (noise_time) measure the share on the RTL from LLRs resident to the
        verdict at E = 432, 864 and 1,728 with the default threshold, and
-       fail (a listed known issue).
+       pass.
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform
@@ -167,7 +168,7 @@ that covers the finding, or says plainly that none exists yet.
      - ``make model-bler`` at levels 4, 8 and 16 with the default threshold,
        counting missed detections, and ``make model-noise`` at the same
        levels. ``make test-top`` (noise_time) measures the RTL at E = 432,
-       864 and 1,728 and fails on the 45% target (a listed known issue).
+       864 and 1,728 against the 45% target and passes.
    * - SR2
      - ENCODE with A=200 and E_UCI=100 (or A=19 and E_UCI=26) passes a check
        that limits only A and the largest E, so construction is asked for

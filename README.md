@@ -166,15 +166,15 @@ figures). A run on an idle two-core machine has not been made.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 367 cycles, 45 list steps | `test-engine` (bench) |
-| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 485 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 499 from the last LLR beat to the result write, 550 in the completion record (from dispatch) | `test-top` (decode_latency) |
+| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 440 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 454 from the last LLR beat to the result write, 505 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,104 hits, 896 misses, 34,834 checks), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
-| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,321 cycles with memory latency 1, 14,246 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 7,756 and 8,645. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
-| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 46.3%, 44.3% and 44.9% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (46.6%, 44.8% and 46.2% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end in 30 of 187 noise gaps at level 16 (389 cycles in all) and never at levels 4 and 8 | `test-top-search-noise` |
-| the same, short run in CI | at most 45% | 45.6% and 45.2% at levels 4 and 16 (fail), level 8 under 45%, over 16 hypotheses per level | `test-top` (search_noise_time) |
-| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit, measured before the hand-off and the kept schedule and not repeated since | `test-top-noise` |
-| the same, short run in CI | at most 45% | 46.6%, 39.6% and 40.0% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
+| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 12,668 cycles with memory latency 1, 12,494 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 6,682 and 7,857. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
+| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 45.4%, 42.3% and 45.5% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (45.7%, 42.9% and 47.0% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end after 69 of 187 noise ends at level 16 (1,450 cycles in all) and never at levels 4 and 8 | `test-top-search-noise` |
+| the same, short run in CI | at most 45% | 43.2%, 39.6% and 46.0% at levels 4, 8 and 16 (fail at level 16), over 16 hypotheses per level | `test-top` (search_noise_time) |
+| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 40.0%, 39.2% and 42.3% at E = 432, 864 and 1,728 over 200 noise frames per level (46.4%, 48.9% and 56.9% by completion-record cycles), no false hit | `test-top-noise` |
+| the same, short run in CI | at most 45% | 38.3%, 36.6% and 41.0% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
 | the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 45.9%, 45.0% and 37.5% (seed 1), 48.0%, 43.8% and 38.8% (seed 2), 40 frames each, against a full decode of 367 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16 | at most 45% | 40.1%, 35.7% and 35.6%, counted in list steps | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.158 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
@@ -328,26 +328,20 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
 - `top.search_noise_time` fails. In a blind search at the default
-  threshold, noise-only hypotheses take 46.3% of a DCI hypothesis's engine
-  period at aggregation level 4, and 44.3% and 44.9% at levels 8 and 16,
+  threshold, noise-only hypotheses take 45.4% of a DCI hypothesis's engine
+  period at aggregation level 4, 42.3% at level 8 and 45.5% at level 16,
   over 200 of each per level (`test-top-search-noise`), against 45%. Before
-  the engine took the next hypothesis at a decode's end, kept built
-  schedules and shortened its stop path, the same measure gave 47.5%, 44.7%
-  and 44.6%. The short CI run (16 per level) gives 45.6% and 45.2% at levels
-  4 and 16. The model's figures (40.1%, 35.7%, 35.6%) count list steps, while
-  the RTL also spends about 10 cycles between nodes and 14 from a start to
-  the first candidates, which a stopped decode pays in full. A more
-  aggressive abandonment rule within the error-rate margin (level 4 is at
-  0.158 dB) has not been tried. The engine waits for the front end in 30 of
-  187 noise gaps at level 16, and no test asserts that it never waits for a
-  schedule, although gal_srch counts such cycles
-  (`front_sched_wait_count`).
-- `top.noise_time` fails. Single DECODE jobs, timed from LLRs resident to
-  the verdict, take 46.6%, 39.6% and 40.0% of a full decode at E = 432, 864
-  and 1,728 over 24 frames (`test-top`). The 200-frame run
-  (`test-top-noise`) gave 54.8%, 50.4% and 46.4% before the hand-off and the
-  kept schedule, and has not been repeated since. A single job pays the
-  front end that a search hides.
+  the engine's shorter stop path, descent and start, the same measure gave
+  46.3%, 44.3% and 44.9%. The short CI run (16 per level) gives 46.0% at
+  level 16. The model's figures (40.1%, 35.7%, 35.6%) count list steps,
+  while the RTL also spends about 8 cycles between nodes and 12 from a start
+  to the first candidates, which a stopped decode pays in full. At level 16
+  the engine waits for the front end after 69 of 187 noise ends (1,450
+  cycles in all), about 7 cycles per noise hypothesis, so that level is now
+  held back by the front end. A more aggressive abandonment rule within the
+  error-rate margin (level 4 is at 0.158 dB) has not been tried. No test
+  asserts that the engine never waits for a schedule, although gal_srch
+  counts such cycles (`front_sched_wait_count`).
 - The error-rate gap with the default threshold is 0.203 dB and 0.213 dB at
   levels 8 and 16, within 0.05 dB of the 0.25 dB limit.
 - A clean frame decoded under an RNTI close in value to the sent one (within
