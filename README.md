@@ -392,8 +392,13 @@ and `dv/formal/known_failures.txt`.
   and gal_rrec, gal_cons, gal_node and gal_enc have not been synthesized at
   their builds. The unit tests at the layout builds (`test-builds`) have run
   in part: gal_crc at `list2` and gal_rrec at `n256` were cut off before
-  their reruns ended, and the engine, gal_cons and gal_enc tests at their
-  builds have not run.
+  their reruns ended, and the gal_cons and gal_enc tests at their builds
+  have not run. The engine test at `list2-n128` passes 20 runs and skips 6,
+  and engine_abandon fails with both seeds (`make test-engine
+  LAYOUT_BUILD=list2-n128 BUILD=build/builds/list2-n128`). Its benchmark
+  codes are above the build's N, so only 9 and 12 random codes are decoded,
+  and 0 and 1 of them are abandoned, where the test asks for 5 of each
+  kind. No decode differed from the model.
 - Proofs: the gal_sort slot and selection checks are proved only on a small
   instance of its core (L = 2, 8 candidates). At L = 4 with 16 candidates
   (`formal_sort_slots_l4`, `formal_sort_selection_l4`) they are not decided
