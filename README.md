@@ -168,17 +168,17 @@ figures). A run on an idle two-core machine has not been made.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 412 cycles, 45 list steps | `test-engine` (bench) |
-| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 485 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 499 from the last LLR beat to the result write, 550 in the completion record (from dispatch) | `test-top` (decode_latency) |
+| decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 367 cycles, 45 list steps | `test-engine` (bench) |
+| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 440 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 454 from the last LLR beat to the result write, 505 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,104 hits, 896 misses, 34,834 checks), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
-| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,321 cycles with memory latency 1, 14,246 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 7,755 and 8,552. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
-| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 46.3%, 44.3% and 46.1% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (46.6%, 44.8% and 47.4% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end in 27 of 187 noise gaps at level 16 (185 cycles in all) and never at levels 4 and 8. Before a pair took its next gather at the decode's end, it waited in 30 gaps (389 cycles) and level 16 gave 44.9%, but over other noise, see Known issues | `test-top-search-noise` |
-| the same, short run in CI | at most 45% | 45.6% and 45.0% at levels 4 and 16 (fail), level 8 under 45%, over 16 hypotheses per level | `test-top` (search_noise_time) |
-| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit, measured before the hand-off and the kept schedule and not repeated since | `test-top-noise` |
-| the same, short run in CI | at most 45% | 46.6%, 39.6% and 40.0% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
-| the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 53.2%, 42.5% and 41.6% (seed 1), 50.3%, 44.3% and 43.3% (seed 2), 40 frames each, against a full decode of 412 cycles | `test-engine` (noise) |
+| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 12,668 cycles with memory latency 1, 12,494 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 6,682 and 7,857. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
+| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 45.4%, 42.3% and 45.5% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (45.7%, 42.9% and 47.0% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end after 69 of 187 noise ends at level 16 (1,450 cycles in all) and never at levels 4 and 8 | `test-top-search-noise` |
+| the same, short run in CI | at most 45% | 43.2%, 39.6% and 46.0% at levels 4, 8 and 16 (fail at level 16), over 16 hypotheses per level | `test-top` (search_noise_time) |
+| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 40.0%, 39.2% and 42.3% at E = 432, 864 and 1,728 over 200 noise frames per level (46.4%, 48.9% and 56.9% by completion-record cycles), no false hit | `test-top-noise` |
+| the same, short run in CI | at most 45% | 38.3%, 36.6% and 41.0% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
+| the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 45.9%, 45.0% and 37.5% (seed 1), 48.0%, 43.8% and 38.8% (seed 2), 40 frames each, against a full decode of 367 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16 | at most 45% | 40.1%, 35.7% and 35.6%, counted in list steps | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.158 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
@@ -220,22 +220,30 @@ says how many of its sources are newer.
 | gal_cons | +816 ps | registers to the output ports | 65,090 | 10,867 | gal_cons_rank 27,189 cells (3,860 um2), gal_cons_pi 27,113 cells (3,298 um2) | `synth SYNTH_TOP=gal_cons`, RTL of a74b32a |
 | gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | earlier run |
 | gal_node | +31 ps | magnitude registers of gal_node_prep through the 32-lane compare, its popcount and the flip-list selection to the lane tables of gal_node_spc | 577,025 | 67,641 | eight gal_node_prep of 3,385 um2, eight gal_node_rep of 2,160 um2 | earlier run of the current gal_node |
-| gal_crc | +302 ps | to a gal_crc_col register | 96,900 | 11,746 | gal_crc_path 41,949 cells (5,029 um2), the report queue 15,915 cells (2,357 um2) | `synth SYNTH_TOP=gal_crc`, RTL of f7c5dbf |
+| gal_crc | +264 ps | to a gal_crc_col register | 123,837 | 15,026 | gal_crc_path 68,648 cells (8,290 um2) with both sides of the abandonment rule for every slot, gal_crc_col 18,931 cells (2,054 um2) | `synth SYNTH_TOP=gal_crc`, RTL of 945ac03 |
 | gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells (4,155 um2), gal_enc_load 23,184 cells (2,884 um2) | `synth SYNTH_TOP=gal_enc`, RTL of 99c5767 |
 
-The rows marked as earlier runs come from runs before this tree, and both
-are of the current RTL of their unit. The other eight were synthesized from
+The rows marked as earlier runs come from runs before this tree. gal_node's
+is of its current RTL, and gal_tree's is not (see below). gal_crc was
+synthesized from commit 945ac03. The other seven were synthesized from
 the tree at commit c4acb74, in which gal_dma holds `m_axi_wlast` and its
 write-response errors at 0 while their valid is low, or from its merge with
 the node and sort changes, which leaves their RTL as it was. The RTL column
 names the last commit that changed each unit's sources. gal_sort's logic has
 since moved into gal_sort_core, so its netlist is of the RTL before that
-move. gal_top's own netlist holds 5 cells. gal_srch, gal_cons and gal_crc
+move. gal_top's own netlist holds 5 cells. gal_srch, gal_cons and gal_tree
 changed after their runs: gal_srch offers the next hypothesis at the
-engine's end event, gal_cons keeps a built schedule, gal_tree sends its end
-event from the last drain cycle, and gal_crc_abandon makes its rule test in
-two cycles with a multiply in the selection cycle. Their rows are of the RTL
-before those changes, and the new paths have not been timed.
+engine's end event, gal_cons keeps a built schedule, and gal_tree issues a
+node's first f/g step with the previous node's last survivors and its
+other steps without a wait cycle, reads the root rows a cycle ahead, reads
+the partial sums in the second f/g stage and ends a stopped decode without
+a drain cycle when nothing is in flight. Their rows are of the RTL before
+those changes, and the new paths have not been timed. gal_tree's new
+register-to-register paths were judged from the RTL against its stage
+structure only. The step registers of gal_tree_exec now take the row
+addresses of the step in the issue cycle, and the second f/g stage takes the
+partial-sum read beside the forward multiplexers and adders, with one 2:1
+multiplexer per lane after them.
 
 `make synth-top` has not completed, so there is no whole-design slack. The
 gal_tree synthesis that it needs ran for almost three hours on a shared
@@ -271,7 +279,7 @@ unit timed alone (a port stage includes the 500 ps port delay):
 | ports to the first register | gal_tree | +528 ps |
 | register to register (f/g stages, pointers, partial sums) | gal_tree | +284 ps |
 | registers to the node LLR ports | gal_tree | +876 ps |
-| ports to the first register | gal_crc | +281 ps |
+| ports to the first register | gal_crc | +284 ps |
 | registers to the ports | gal_crc | +895 ps |
 
 ## Layout
@@ -323,30 +331,20 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
 - `top.search_noise_time` fails. In a blind search at the default
-  threshold, noise-only hypotheses take 46.3% of a DCI hypothesis's engine
-  period at aggregation level 4, and 44.3% and 46.1% at levels 8 and 16,
+  threshold, noise-only hypotheses take 45.4% of a DCI hypothesis's engine
+  period at aggregation level 4, 42.3% at level 8 and 45.5% at level 16,
   over 200 of each per level (`test-top-search-noise`), against 45%. Before
-  the engine took the next hypothesis at a decode's end, kept built
-  schedules and shortened its stop path, the same measure gave 47.5%, 44.7%
-  and 44.6%. The short CI run (16 per level) gives 45.6% and 45.0% at levels
-  4 and 16. The model's figures (40.1%, 35.7%, 35.6%) count list steps, while
-  the RTL also spends about 10 cycles between nodes and 14 from a start to
-  the first candidates, which a stopped decode pays in full. A more
-  aggressive abandonment rule within the error-rate margin (level 4 is at
-  0.158 dB) has not been tried. The engine waits for the front end in 27 of
-  187 noise gaps at level 16, for 185 cycles in all, and no test asserts that
-  it never waits for a schedule. The testbench
-  draws the noise of a level after random draws that depend on the design's
-  timing, so a change of timing also changes the noise. Level 16 gave 44.9%
-  with 30 waits (389 cycles) before a pair took its next gather at the
-  decode's end, over noise of which the model decodes 78.7% of the
-  positions, against 79.7% for the noise of the current run.
-- `top.noise_time` fails. Single DECODE jobs, timed from LLRs resident to
-  the verdict, take 46.6%, 39.6% and 40.0% of a full decode at E = 432, 864
-  and 1,728 over 24 frames (`test-top`). The 200-frame run
-  (`test-top-noise`) gave 54.8%, 50.4% and 46.4% before the hand-off and the
-  kept schedule, and has not been repeated since. A single job pays the
-  front end that a search hides.
+  the engine's shorter stop path, descent and start, the same measure gave
+  46.3%, 44.3% and 44.9%. The short CI run (16 per level) gives 46.0% at
+  level 16. The model's figures (40.1%, 35.7%, 35.6%) count list steps,
+  while the RTL also spends about 8 cycles between nodes and 12 from a start
+  to the first candidates, which a stopped decode pays in full. At level 16
+  the engine waits for the front end after 69 of 187 noise ends (1,450
+  cycles in all), about 7 cycles per noise hypothesis, so that level is now
+  held back by the front end. A more aggressive abandonment rule within the
+  error-rate margin (level 4 is at 0.158 dB) has not been tried. These
+  figures are of the tree before a pair took its next gather at its
+  decode's end.
 - The error-rate gap with the default threshold is 0.203 dB and 0.213 dB at
   levels 8 and 16, within 0.05 dB of the 0.25 dB limit.
 - A clean frame decoded under an RNTI close in value to the sent one (within
@@ -397,8 +395,13 @@ and `dv/formal/known_failures.txt`.
   and gal_rrec, gal_cons, gal_node and gal_enc have not been synthesized at
   their builds. The unit tests at the layout builds (`test-builds`) have run
   in part: gal_crc at `list2` and gal_rrec at `n256` were cut off before
-  their reruns ended, and the engine, gal_cons and gal_enc tests at their
-  builds have not run.
+  their reruns ended, and the gal_cons and gal_enc tests at their builds
+  have not run. The engine test at `list2-n128` passes 20 runs and skips 6,
+  and engine_abandon fails with both seeds (`make test-engine
+  LAYOUT_BUILD=list2-n128 BUILD=build/builds/list2-n128`). Its benchmark
+  codes are above the build's N, so only 9 and 12 random codes are decoded,
+  and 0 and 1 of them are abandoned, where the test asks for 5 of each
+  kind. No decode differed from the model.
 - Proofs: the gal_sort slot and selection checks are proved only on two
   small instances of its core, L = 2 with 8 candidates and L = 4 with 16
   candidates and 4-bit metrics. At L = 4 they rest on a chain of lemma tasks
