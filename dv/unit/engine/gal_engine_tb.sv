@@ -28,6 +28,7 @@ module gal_engine_tb
   // default abandonment threshold of the decoder chapter
   localparam int AbandonDefault = 'h5600;
   localparam int unsigned BenchCycleTarget = 1300;
+  localparam int ListStepBudget = 6;
   localparam int unsigned SubblockPattern[32] = '{
       0,
       1,
@@ -1323,6 +1324,9 @@ module gal_engine_tb
     repeat (10) @(posedge clk);
     $display("ENGINE %s: list-step loop %0d..%0d cycles, crc queue peak %0d of %0d", test_name,
              loop_min, loop_max, queue_peak, u_crc.EventDepth);
+    if (loop_max > ListStepBudget) begin
+      fail($sformatf("list-step loop of %0d cycles, budget %0d", loop_max, ListStepBudget));
+    end
     $display("ENGINE %s: %0d stops, end at most %0d and verdict at most %0d cycles after a stop, %0d list steps past a stop at most",
              test_name, stops, stop_end_max, stop_verdict_max, steps_past_stop_max);
     if (stop_start_count != 0) begin
