@@ -890,6 +890,7 @@
       "decode_rep_sat": test_decode_rep_sat();
       "decode_b2b": test_decode_b2b();
       "decode_latency": test_decode_latency();
+      "front_end_time": test_front_end_time();
       "decode_abort": test_decode_abort();
       "decode_bus_error": test_decode_bus_error();
       "reads_in_flight": test_reads_in_flight();

@@ -18,8 +18,8 @@ TB_TESTS_HOST := reg_access reset_first_access bad_desc desc_fetch_error ring_ba
 
 # decoder and encoder tests
 TB_TESTS_DECODE := decode_clean decode_awgn decode_l1 decode_n32 decode_zero_llr decode_rep_sat \
-	decode_b2b decode_latency decode_abort decode_bus_error reads_in_flight cpl_order bus_stress \
-	ring_priority
+	decode_b2b decode_latency front_end_time decode_abort decode_bus_error reads_in_flight cpl_order \
+	bus_stress ring_priority
 TB_TESTS_ENCODE := encode_grid encode_two_seg encode_odd_e encode_bus_error encode_latency split_4k \
 	desc_edges encode_abort
 
