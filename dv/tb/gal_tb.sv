@@ -245,6 +245,7 @@ module gal_tb;
 `include "gal_tb_search.svh"
 `include "gal_tb_search_time.svh"
 `include "gal_tb_tests.svh"
+`include "gal_tb_reset.svh"
 `include "gal_tb_front_end.svh"
 
   // watchdog

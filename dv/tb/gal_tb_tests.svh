@@ -881,6 +881,8 @@
       "coal_timer": test_coal_timer();
       "abort_queued": test_abort_queued();
       "reset_traffic": test_reset_traffic();
+      "reset_quiet": test_reset_quiet();
+      "reset_encode": test_reset_encode();
       "decode_clean": test_decode_clean();
       "decode_awgn": test_decode_awgn();
       "decode_3000": test_decode_3000();

@@ -14,7 +14,7 @@ TB_RUN := +verilator+rand+reset+2 +CASES=$(TB_CASES)
 
 # host and memory port tests
 TB_TESTS_HOST := reg_access reset_first_access bad_desc desc_fetch_error ring_basic cpl_full \
-	cpl_fatal coal_count coal_timer abort_queued reset_traffic
+	cpl_fatal coal_count coal_timer abort_queued reset_traffic reset_quiet reset_encode
 
 # decoder and encoder tests
 TB_TESTS_DECODE := decode_clean decode_awgn decode_l1 decode_n32 decode_zero_llr decode_rep_sat \
