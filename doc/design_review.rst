@@ -78,7 +78,11 @@ that covers the finding, or says plainly that none exists yet.
      - Compare absolute metrics, ties to the first size.
      - ``make test-srch`` with a stand-in engine (best of two sizes, with
        ties) and ``make test-top`` (search_two_sizes: one CCE set under two
-       sizes with a single hit, checked against the search reference).
+       sizes with a single hit, checked against the search reference, and
+       search_size_repeat: codewords that pass at both sizes, whose hit must
+       carry the first size). Both sizes gave the same absolute metric in
+       every case of search_size_repeat, so a second size with the lower
+       metric is tested only with the stand-in engine.
    * - DR6
      - Sizes 40 and 100 with an AL1 candidate give K=124 > E=108, for which no
        frozen set exists. Candidates with a bad aggregation level or past the
@@ -86,8 +90,11 @@ that covers the finding, or says plainly that none exists yet.
      - high
      - gal_srch checks the candidate list before the first decode and skips
        hypotheses with K > E. gal_cons asserts K <= E.
-     - ``make test-srch`` (sizes that do not fit, bad lists) and the K <= E
-       assertion of gal_cons_chk in ``make test-cons``.
+     - ``make test-srch`` (sizes that do not fit, bad lists), the K <= E
+       assertion of gal_cons_chk in ``make test-cons``, and ``make
+       test-top`` (search_two_sizes with sizes 40 and 100 at AL1, where the
+       hit of size 40 must still be written, and search_random, whose lists
+       hold bad levels and candidates past the CCE count).
    * - DR7
      - An abort or a read error while one buffer pair decodes and the other is
        staged leaves both pairs held, so every later decoder job waits.
@@ -116,9 +123,10 @@ that covers the finding, or says plainly that none exists yet.
        close at 600 MHz with an 8-of-32 selection.
      - high
      - The loop is budgeted at 6 cycles per list step.
-     - ``make test-engine`` measures 4 to 5 cycles per list step and 417
-       cycles for the benchmark decode on the full class set, and prints the
-       cycles per list step of every class. ``make synth SYNTH_TOP=gal_sort``
+     - ``make test-engine`` measures 4 to 5 cycles per list step and 412
+       cycles for the benchmark decode on the full class set, prints the
+       cycles per list step of every class and fails any run whose list-step
+       loop takes more than 6 cycles. ``make synth SYNTH_TOP=gal_sort``
        times gal_sort alone at +379 ps of setup slack at the slow corner, with
        its inputs arriving 500 ps after the clock. ``make synth
        SYNTH_TOP=gal_tree`` times gal_tree at +528 ps from its inputs,
@@ -137,7 +145,11 @@ that covers the finding, or says plainly that none exists yet.
        AL16 fill. ``make test-top`` (search_bench, search_bench_default)
        measures the 40-hypothesis search at 14,246 cycles at threshold 0 and
        8,645 at the default threshold with the random memory, against
-       36,000.
+       36,000. ``make test-top`` (front_end_time) fails a DECODE of the
+       benchmark code at E = 432, 864 or 1,728 whose front end, from its
+       first LLR read to the decode's start request on an idle engine, takes
+       more than 600 cycles with ideal or random memory. It measured 108 to
+       198 cycles.
    * - DR11
      - The whole design is far past what the layout flow routes in one run.
      - medium

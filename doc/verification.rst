@@ -34,6 +34,72 @@ run that ends without one fails. Tests that fail and stay in the suite are
 named in ``dv/known_failures.txt`` and reported without failing ``make
 test``. A listed test that did not run fails it.
 
+Corner cases
+------------
+
+The corner cases of the requirements are tested at the top level, where
+every verdict is compared with the C model's and every hit record field by
+field. The block has one clock and one reset, so the reset cases are those
+of ``rst_n``. One test is selected with ``make test-top TB_TESTS=<name>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Case
+     - Test
+     - Asserts
+   * - L = 1
+     - ``decode_l1``, ``decode_full_l1``
+     - clean and noisy frames at L = 1 give the model's verdict, metric and
+       payload, and every class at node sizes 8, 16 and 32 is decoded as the
+       model decodes it
+   * - root that is one special node
+     - ``decode_full_root``
+     - the four N = 32 codes whose schedule is one node, at every list size
+       with clean, noisy, erased and equal-magnitude LLRs, give the model's
+       result
+   * - erased LLRs
+     - ``decode_zero_llr``, ``decode_full_zero``
+     - all-zero LLRs give the model's verdict, and a decode without a hit
+       leaves the result buffer unwritten
+   * - repetition combining at saturation
+     - ``decode_rep_sat``, ``decode_full_rep_sat``
+     - codes with four or more copies of each bit, with LLRs at +31 and -32
+       and some signs flipped, give the model's verdict and metric
+   * - abort during a search
+     - ``search_abort``, ``search_abort_phases``
+     - an abort in the list fetch, gather, decode, hit write and completion
+       write, and with jobs decoding, staged, held and unread, gives one
+       completion per job, no hit write 16 cycles after the abort and none
+       after the completion, and exact hits in the searches that follow
+   * - one CCE set under two sizes with a single hit
+     - ``search_two_sizes``, ``search_size_repeat``
+     - a DCI planted at one size gives one hit of that size at every level,
+       including sizes 40 and 100 at AL1 where 100 does not fit, and a
+       codeword that passes at both sizes, with equal metrics, gives one
+       hit of the first size
+   * - reset with no traffic
+     - ``reg_access``, ``reset_first_access``
+     - every register returns to its reset value, and the AXI4-Lite ready
+       outputs rise no earlier than the third edge after ``rst_n`` rises
+   * - reset in mid-traffic
+     - ``reset_traffic``, ``search_reset``, ``reset_quiet``,
+       ``reset_encode``
+     - a reset with decodes and searches running, and with a two-segment
+       encode in its payload read, construction, first or last codeword
+       write, leaves no read or write of a job from before it, and the jobs
+       of every kind that follow complete exactly. ``reset_quiet`` and
+       ``reset_encode`` also hold every valid and ready output of both AXI
+       ports and ``irq`` low from the reset to the edge at which the block
+       leaves it, with ``irq`` high before the reset in ``reset_quiet``
+   * - access in the first cycle after reset
+     - ``reset_first_access``, ``reset_traffic``, ``search_reset``,
+       ``reset_quiet``, ``reset_encode``
+     - a read presented as ``rst_n`` rises returns the reset value (ID,
+       JOBS_DONE, IRQ_STATUS, STATUS), and a write presented then takes
+       effect (COAL_TIMER)
+
 Layout builds
 -------------
 
