@@ -881,6 +881,8 @@
       "coal_timer": test_coal_timer();
       "abort_queued": test_abort_queued();
       "reset_traffic": test_reset_traffic();
+      "reset_quiet": test_reset_quiet();
+      "reset_encode": test_reset_encode();
       "decode_clean": test_decode_clean();
       "decode_awgn": test_decode_awgn();
       "decode_3000": test_decode_3000();
@@ -890,6 +892,7 @@
       "decode_rep_sat": test_decode_rep_sat();
       "decode_b2b": test_decode_b2b();
       "decode_latency": test_decode_latency();
+      "front_end_time": test_front_end_time();
       "decode_abort": test_decode_abort();
       "decode_bus_error": test_decode_bus_error();
       "reads_in_flight": test_reads_in_flight();
