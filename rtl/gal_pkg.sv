@@ -361,14 +361,22 @@ package gal_pkg;
   // sort
   localparam int unsigned SortLatency = 3;
 
-  // crc
+  // crc. K is at most N, so a build below N = 256 holds fewer information bits
   localparam logic [DciCrcW-1:0] CrcPoly = 24'hB2B117;
-  localparam int unsigned CrcColRomDepth = DciKMax;
+  localparam int unsigned CrcKMax = (DciKMax < DecNMax) ? DciKMax : DecNMax;
+  localparam int unsigned CrcAMax = CrcKMax - DciCrcW;
+  localparam int unsigned CrcColRomDepth = CrcKMax;
   localparam int unsigned CrcLanes = 8;
-  localparam int unsigned CrcChunks = (DciKMax + CrcLanes - 1) / CrcLanes;
-  localparam int unsigned CrcChunkW = $clog2(CrcChunks);
+  localparam int unsigned CrcChunks = (CrcKMax + CrcLanes - 1) / CrcLanes;
   localparam int unsigned CrcChunkBufDepth = 4;
   localparam int unsigned CrcBitsW = CrcChunks * CrcLanes;
+
+  // the chunk count itself must fit, because a code whose K is a build's N fills every chunk
+  localparam int unsigned CrcChunkW = $clog2(CrcChunks + 1);
+
+  // payload positions of the output stage. a smaller build sets at most its A, and the full
+  // build keeps the whole field
+  localparam int unsigned CrcPayloadW = (CrcKMax < DciKMax) ? CrcAMax : PayloadW;
 
   typedef enum logic [2:0] {
     CRC_OP_START = 3'd0,

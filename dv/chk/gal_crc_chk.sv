@@ -73,7 +73,7 @@ module gal_crc_chk
                      cons_eng_ctx[out_winner.buffer].rnti[out_verdict.rnti_index]);
     hit_crc_ok = 1'b1;
     hit_payload_ok = 1'b1;
-    for (int j = 0; j < DciKMax; j++) begin
+    for (int j = 0; j < CrcKMax; j++) begin
       if (j < k) begin
         index = int'(cons_crc_pi[out_winner.buffer][j]);
         if (index >= a) begin

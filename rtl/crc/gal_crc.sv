@@ -395,6 +395,21 @@ module gal_crc
     end
   end
 
+  // the patterns hold no entry past the build's K
+  logic [1:0][CrcKMax-1:0][DciKW-1:0] pi_used;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      pi_used[b] = cons_crc_pi[b][CrcKMax-1:0];
+    end
+  end
+
+  if (CrcKMax < DciKMax) begin : g_pi_tail
+    logic unused_pi_tail;
+
+    assign unused_pi_tail = ^{cons_crc_pi[1][DciKMax-1:CrcKMax], cons_crc_pi[0][DciKMax-1:CrcKMax]};
+  end
+
   gal_crc_col u_col (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -402,7 +417,7 @@ module gal_crc
       .decode_buffer  (decode_buffer_q),
       .decode_a       (decode_a_q),
       .decode_k       (decode_k_q),
-      .cons_crc_pi    (cons_crc_pi),
+      .crc_pi         (pi_used),
       .col_seed       (col_seed),
       .col_head_pop   (col_head_pop),
       .col_chunk_valid(col_chunk_valid),
@@ -472,7 +487,7 @@ module gal_crc
       .path_out_valid        (path_out_valid),
       .out_path_ready        (out_path_ready),
       .path_out_winner       (path_out_winner),
-      .cons_crc_pi           (cons_crc_pi),
+      .crc_pi                (pi_used),
       .crc_srch_verdict_valid(crc_srch_verdict_valid),
       .srch_crc_verdict_ready(srch_crc_verdict_ready),
       .crc_srch_verdict      (crc_srch_verdict)

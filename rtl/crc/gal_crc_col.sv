@@ -9,7 +9,7 @@ module gal_crc_col
     input logic                                     decode_buffer,
     input logic [DciAW-1:0]                         decode_a,
     input logic [DciKW-1:0]                         decode_k,
-    input logic [      1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi,
+    input logic [      1:0][CrcKMax-1:0][DciKW-1:0] crc_pi,
 
     // parity state of the 24 leading ones
     output logic [DciCrcW-1:0] col_seed,
@@ -23,7 +23,7 @@ module gal_crc_col
 
   localparam int unsigned FillW = $clog2(CrcChunkBufDepth + 1);
   localparam int unsigned ExpW = DciKW;
-  localparam int unsigned SeedRomDepth = DciAMax + 1;
+  localparam int unsigned SeedRomDepth = CrcAMax + 1;
 
   typedef logic [CrcColRomDepth-1:0][DciCrcW-1:0] col_rom_t;
   typedef logic [SeedRomDepth-1:0][DciCrcW-1:0] seed_rom_t;
@@ -101,7 +101,7 @@ module gal_crc_col
 
   always_comb begin
     pi_table = '0;
-    pi_table[DciKMax-1:0] = cons_crc_pi[decode_buffer];
+    pi_table[CrcKMax-1:0] = crc_pi[decode_buffer];
     for (int j = 0; j < CrcLanes; j++) begin
       lookup_exp[j] = ExpW'(decode_a) + ExpW'(DciCrcW - 1) - pi_table[CrcLanes*issue_chunk_q+j];
     end

@@ -8,7 +8,7 @@ module gal_crc_out
     output logic            out_path_ready,
     input  gal_crc_winner_t path_out_winner,
 
-    input logic [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi,
+    input logic [1:0][CrcKMax-1:0][DciKW-1:0] crc_pi,
 
     output logic         crc_srch_verdict_valid,
     input  logic         srch_crc_verdict_ready,
@@ -43,11 +43,11 @@ module gal_crc_out
   logic [CrcLanes-1:0][DciKW-1:0] chunk_pi;
   logic [CrcLanes-1:0] chunk_bit;
   logic [CrcLanes-1:0] chunk_payload;
-  logic [PayloadW-1:0] payload_set;
+  logic [CrcPayloadW-1:0] payload_set;
 
   always_comb begin
     pi_table = '0;
-    pi_table[DciKMax-1:0] = cons_crc_pi[winner_q.buffer];
+    pi_table[CrcKMax-1:0] = crc_pi[winner_q.buffer];
     for (int j = 0; j < CrcLanes; j++) begin
       chunk_pi[j] = pi_table[CrcLanes*chunk_q+j];
       chunk_bit[j] = winner_q.bits[CrcLanes*chunk_q+j];
@@ -55,7 +55,7 @@ module gal_crc_out
           (chunk_pi[j] < DciKW'(winner_q.a));
     end
     payload_set = '0;
-    for (int i = 0; i < PayloadW; i++) begin
+    for (int i = 0; i < CrcPayloadW; i++) begin
       for (int j = 0; j < CrcLanes; j++) begin
         if (chunk_payload[j] && chunk_bit[j] && (chunk_pi[j] == DciKW'(i))) begin
           payload_set[i] = 1'b1;
@@ -110,7 +110,7 @@ module gal_crc_out
         end
 
         OUT_DEINT: begin
-          verdict_q.payload <= verdict_q.payload | payload_set;
+          verdict_q.payload <= verdict_q.payload | PayloadW'(payload_set);
           if (chunk_q == chunk_last) begin
             state_q <= OUT_PUSH;
           end else begin
