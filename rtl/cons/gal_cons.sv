@@ -42,7 +42,7 @@ module gal_cons
 
   localparam int unsigned RankCountW = EncLogNMax + 2;
   localparam int unsigned RankBeatW = EncLogNMax - $clog2(EncMaskBeat);
-  localparam int unsigned InfoBeatW = DecLogNMax - $clog2(EncMaskBeat);
+  localparam int unsigned InfoBeatW = (DecNMax > EncMaskBeat) ? $clog2(DecNMax / EncMaskBeat) : 1;
   localparam int unsigned RecW = $bits(gal_sched_rec_t);
 
   logic build_valid;

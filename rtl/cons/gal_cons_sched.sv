@@ -2,7 +2,7 @@ module gal_cons_sched
   import gal_pkg::*;
 #(
     parameter logic [8:0] ClassEnable = ConsClassEnable,
-    localparam int unsigned InfoBeatW = DecLogNMax - $clog2(EncMaskBeat)
+    localparam int unsigned InfoBeatW = (DecNMax > EncMaskBeat) ? $clog2(DecNMax / EncMaskBeat) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -337,11 +337,26 @@ module gal_cons_sched
     end
   end
 
-  always_ff @(posedge clk) begin
-    // words past the code are never cleared because no emitted node reads them
-    if (info_valid && state_q == SCHED_COLLECT) begin
-      info_q[info_index*EncMaskBeat+:EncMaskBeat] <= info_word;
+  // words past the code are never cleared because no emitted node reads them
+  if (DecNMax > EncMaskBeat) begin : g_info_beats
+    always_ff @(posedge clk) begin
+      if (info_valid && state_q == SCHED_COLLECT) begin
+        info_q[info_index*EncMaskBeat+:EncMaskBeat] <= info_word;
+      end
     end
+  end else begin : g_info_beat
+    logic unused_info_index;
+
+    assign unused_info_index = ^info_index;
+
+    always_ff @(posedge clk) begin
+      if (info_valid && state_q == SCHED_COLLECT) begin
+        info_q <= info_word[DecNMax-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (state_q == SCHED_UPPER) begin
       upper_cover_q <= upper_cover;
       upper_start_q <= upper_start;
