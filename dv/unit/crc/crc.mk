@@ -5,8 +5,9 @@ CRC_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -W
   --x-initial unique --x-assign unique --top-module gal_crc_tb \
   $(BUILD_VFLAGS)
 
-# list size and log2 of N of the build, which the case generator fits its decodes to
-CRC_BUILD_SIZES := $(call build_size,GAL_LIST_MAX,8) $(call build_size,GAL_DEC_LOG_N_MAX,9)
+# list size, log2 of N and node size of the build, which the case generator fits its decodes to
+CRC_BUILD_SIZES := $(call build_size,GAL_LIST_MAX,8) $(call build_size,GAL_DEC_LOG_N_MAX,9) \
+  $(call build_size,GAL_NODE_MAX,32)
 
 .PHONY: test-crc
 
@@ -33,7 +34,7 @@ test-crc: $(CRC_BUILD)/obj/Vgal_crc_tb
 	      continue; \
 	    fi; \
 	    if ! grep -q "^case" $$cases; then \
-	      echo "TEST crc_$$test.$$seed SKIP (every decode is above L = $(word 1,$(CRC_BUILD_SIZES)), $$(head -1 $$cases))"; \
+	      echo "TEST crc_$$test.$$seed SKIP (every decode is above the build, $$(head -1 $$cases))"; \
 	      continue; \
 	    fi; \
 	    timeout 600 $(CRC_BUILD)/obj/Vgal_crc_tb +TEST=$$test +SEED=$$seed +CASES=$$cases \

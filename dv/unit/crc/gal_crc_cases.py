@@ -9,11 +9,15 @@ nr_polar.dci_crc) and the input interleaver of py3gpp
 (helper.polar_precode_interleave). The abandonment rule is computed here
 from its definition in the decoder chapter.
 
-Usage: gal_crc_cases.py <test> <seed> <output file> [<list max> <log2 of N max>]
+Usage: gal_crc_cases.py <test> <seed> <output file>
+       [<list max> <log2 of N max> [<node max>]]
 
-A smaller build of the package is given by its list size and N. The scenarios
-are drawn as for the full build, and a decode above the build is left out and
-counted in the first line of the file.
+A smaller build of the package is given by its list size, N and node size. The
+scenarios are drawn from the same random stream as for the full build, with A
+scaled into the build's range (K at most N), the list size and nodes no larger
+than the build's, and N set to the build's. A decode that the build still
+cannot hold (a fixed N or node above the build's, or more positions than its
+N) is left out and counted in the first line of the file.
 """
 
 import os
@@ -32,15 +36,32 @@ CAND_PER_PATH = 4
 PM_MAX = 4095
 ACC_MAX = (1 << 20) - 1
 NODE_MAX = 32
+DCI_A_MAX = 140
+DCI_CRC_W = 24
 RNTI_MAX = 4
 REL_MAX = (1 << 16) - 1
 FRAC_BITS = 16
+
+# the build the decodes are drawn for, full size unless main() is given a smaller one
+build = {"list_log2": 3, "log_n": 9, "node": NODE_MAX, "a": DCI_A_MAX}
+
+
+def set_build(list_max, log_n, node):
+    build["list_log2"] = list_max.bit_length() - 1
+    build["log_n"] = log_n
+    build["node"] = node
+    build["a"] = min(DCI_A_MAX, (1 << log_n) - DCI_CRC_W)
+
+
+def build_a(a):
+    """A drawn for the full build, scaled into the build's range."""
+    return 1 + (a - 1) * (build["a"] - 1) // (DCI_A_MAX - 1)
 
 
 class Decode:
     """One decode: the job, its true frame and the state of every path slot."""
 
-    def __init__(self, rng, a, list_log2, rntis, rnti_tx, buffer, tag, threshold=0, n_log2=9):
+    def __init__(self, rng, a, list_log2, rntis, rnti_tx, buffer, tag, threshold=0, n_log2=None):
         self.rng = rng
         self.a = a
         self.k = a + 24
@@ -60,7 +81,7 @@ class Decode:
         self.lines = []
         self.crc_cache = {}
         self.threshold = threshold
-        self.n_log2 = n_log2
+        self.n_log2 = build["log_n"] if n_log2 is None else n_log2
         self.rel = [0] * LIST_MAX
         self.rel_node = None
         self.positions = 0
@@ -295,6 +316,7 @@ def plan_nodes(rng, k, large=False):
             counts.append(0)
             continue
         top = NODE_MAX if large else rng.choice([1, 2, 4, 8, 16, 32])
+        top = min(top, build["node"])
         n = rng.randint(1, min(top, left))
         counts.append(n)
         left -= n
@@ -306,7 +328,7 @@ def random_rntis(rng, count):
 
 
 def node_size(count):
-    return min(NODE_MAX, 1 << (max(count, 1) - 1).bit_length())
+    return min(build["node"], 1 << (max(count, 1) - 1).bit_length())
 
 
 def run_decode(d, counts, flip_rate, steps_max=3, stop_early=True, flips_at=None, abort_at=None,
@@ -370,7 +392,8 @@ def generate(test, seed):
 
     def new(a, list_log2, rntis, rnti_tx):
         nonlocal tag
-        d = Decode(rng, a, list_log2, rntis, rnti_tx, tag & 1, tag & 0xFF)
+        d = Decode(rng, build_a(a), min(list_log2, build["list_log2"]), rntis, rnti_tx, tag & 1,
+                   tag & 0xFF)
         tag += 1
         return d
 
@@ -404,7 +427,7 @@ def generate(test, seed):
             for m in range(24):
                 rntis = random_rntis(rng, rng.randint(1, 4))
                 d = new(a, rng.randrange(4), rntis, rntis[0])
-                k_wrong = d.pi.index(a + m)
+                k_wrong = d.pi.index(d.a + m)
                 run_decode(d, plan_nodes(rng, d.k), flip_rate=0.0, flips_at={k_wrong})
                 out += d.lines
     elif test == "rnti":
@@ -419,7 +442,7 @@ def generate(test, seed):
                 rntis = [alias, alias]
             rng.shuffle(rntis)
             d = new(a, rng.randrange(4), rntis, rnti_tx)
-            k_wrong = d.pi.index(a + m)
+            k_wrong = d.pi.index(d.a + m)
             run_decode(d, plan_nodes(rng, d.k), flip_rate=0.0, flips_at={k_wrong})
             out += d.lines
         # the sent RNTI is not in the list
@@ -452,7 +475,7 @@ def generate(test, seed):
             a = rng.randint(1, NODE_MAX - 24)
             rntis = random_rntis(rng, rng.randint(1, 4))
             d = new(a, rng.randrange(4), rntis, rntis[0])
-            counts = [d.k]
+            counts = [min(build["node"], d.k - i) for i in range(0, d.k, build["node"])]
             if n % 3 == 0:
                 run_decode(d, counts, flip_rate=0.0, steps_max=1)
             elif n % 3 == 1:
@@ -514,7 +537,7 @@ def generate(test, seed):
             d = new(a, rng.randrange(4), rntis, rntis[rng.randrange(len(rntis))])
             counts = plan_nodes(rng, d.k)
             total = sum(node_size(c) for c in counts)
-            d.n_log2 = max(5, min(9, (total - 1).bit_length() + rng.randrange(2)))
+            d.n_log2 = max(5, min(build["log_n"], (total - 1).bit_length() + rng.randrange(2)))
             d.threshold = int(2 ** rng.uniform(4, 16)) if n % 10 else (1 << 16) - 1
             run_decode(d, counts, flip_rate=rng.choice([0.0, 0.01, 0.05]),
                        rel_max=rng.choice([200, 1000, 4064]), metric_max=rng.choice([50, 400]),
@@ -534,41 +557,84 @@ def generate(test, seed):
 SLOT_FIELDS = {"rel": (2, 1), "map": (2, 2), "bits": (3, 1), "flags": (3, 1)}
 
 
-def fit_build(lines, list_max, log_n_max):
-    """Drops the decodes above the build and cuts the slot entries down to its list size."""
+def fits(decode, list_max, log_n_max, node_max):
+    """Whether the build holds a decode: its list size, N, node sizes and positions."""
+    words = decode[0].split()
+    list_log2, k, n_log2 = int(words[3]), int(words[2]), int(words[12])
+    if (1 << list_log2) > list_max or n_log2 > log_n_max or k > (1 << n_log2):
+        return False
+    for line in decode:
+        words = line.split()
+        if words[0] == "rel" and int(words[1]) > (1 << n_log2):
+            return False
+        if words[0] == "bits" and int(words[1]) > node_max:
+            return False
+    return True
+
+
+def cut_slots(line, list_max):
+    """A line with one entry per path slot, cut down to the build's list size."""
+    words = line.split()
+    if words[0] not in SLOT_FIELDS or list_max == LIST_MAX:
+        return line
+    first, groups = SLOT_FIELDS[words[0]]
+    kept = words[:first]
+    for group in range(groups):
+        start = first + group * LIST_MAX
+        kept += words[start:start + list_max]
+    kept += words[first + groups * LIST_MAX:]
+    return " ".join(kept)
+
+
+def fit_build(lines, list_max, log_n_max, node_max):
+    """Drops the decodes above the build and cuts the slot entries down to its list size.
+
+    A held pair (hold, two decodes, release) is kept or dropped whole, because the testbench
+    expects both verdicts at the release.
+    """
+    items = []
+    for line in lines:
+        if line.split()[0] in ("case", "hold", "release", "done"):
+            items.append([line])
+        else:
+            items[-1].append(line)
+
     out = []
     skipped = 0
-    keep = True
-    for line in lines:
-        words = line.split()
-        if words[0] == "case":
-            list_log2, n_log2 = int(words[3]), int(words[12])
-            keep = (1 << list_log2) <= list_max and n_log2 <= log_n_max
-            skipped += not keep
-        elif words[0] == "done":
-            keep = True
-        if not keep:
-            continue
-        if words[0] in SLOT_FIELDS and list_max < LIST_MAX:
-            first, groups = SLOT_FIELDS[words[0]]
-            kept = words[:first]
-            for group in range(groups):
-                start = first + group * LIST_MAX
-                kept += words[start:start + list_max]
-            kept += words[first + groups * LIST_MAX:]
-            line = " ".join(kept)
-        out.append(line)
+    pair = None
+    for item in items:
+        word = item[0].split()[0]
+        if word == "hold":
+            pair = []
+        elif word == "release":
+            if all(fits(d, list_max, log_n_max, node_max) for d in pair):
+                out += ["hold"] + [cut_slots(x, list_max) for d in pair for x in d] + ["release"]
+            else:
+                skipped += len(pair)
+            pair = None
+        elif word == "case" and pair is not None:
+            pair.append(item)
+        elif word == "case":
+            if fits(item, list_max, log_n_max, node_max):
+                out += [cut_slots(x, list_max) for x in item]
+            else:
+                skipped += 1
+        else:
+            out += item
     return ["skipped %d" % skipped] + out
 
 
 def main():
-    if len(sys.argv) not in (4, 6):
+    if len(sys.argv) not in (4, 6, 7):
         raise SystemExit(__doc__)
-    lines = generate(sys.argv[1], int(sys.argv[2]))
-    list_max, log_n_max = LIST_MAX, 9
-    if len(sys.argv) == 6:
+    list_max, log_n_max, node_max = LIST_MAX, 9, NODE_MAX
+    if len(sys.argv) >= 6:
         list_max, log_n_max = int(sys.argv[4]), int(sys.argv[5])
-    lines = fit_build(lines, list_max, log_n_max)
+    if len(sys.argv) == 7:
+        node_max = int(sys.argv[6])
+    set_build(list_max, log_n_max, node_max)
+    lines = generate(sys.argv[1], int(sys.argv[2]))
+    lines = fit_build(lines, list_max, log_n_max, node_max)
     with open(sys.argv[3], "w") as handle:
         handle.write("\n".join(lines) + "\n")
 

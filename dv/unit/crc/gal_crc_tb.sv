@@ -237,7 +237,8 @@ module gal_crc_tb;
       case (word)
         "skipped": begin
           code = $fscanf(fd, "%d", value);
-          $display("crc skipped %0d decodes above L = %0d or N = %0d", value, ListMax, DecNMax);
+          $display("crc skipped %0d decodes above L = %0d, N = %0d or node size %0d", value,
+                   ListMax, DecNMax, NodeMax);
         end
         "case": begin
           cases_read++;
