@@ -99,8 +99,8 @@ test:
 
 # unit tests of the layout units at their layout builds, each build in its own folder. Not part
 # of test or CI
-BUILD_TESTS_list2 := test-crc
 BUILD_TESTS_list2-n128 := test-engine
+BUILD_TESTS_list2-n64 := test-crc
 BUILD_TESTS_n256 := test-rrec
 BUILD_TESTS_enc-n256 := test-cons test-enc
 
