@@ -43,6 +43,8 @@ test-crc: $(CRC_BUILD)/obj/Vgal_crc_tb
 	    if [ $$rc -eq 0 ] && grep -q "^TEST crc_$$test PASS" $$out; then \
 	      grep "^crc skipped" $$out | grep -v "skipped 0 " | sed "s/^/crc_$$test.$$seed: /"; \
 	      echo "TEST crc_$$test.$$seed PASS"; \
+	    elif [ $$rc -eq 0 ] && grep -q "^TEST crc_$$test SKIP" $$out; then \
+	      echo "TEST crc_$$test.$$seed SKIP ($$(grep -m 1 "left out" $$out))"; \
 	    else \
 	      echo "TEST crc_$$test.$$seed FAIL (exit $$rc, see $$out)"; \
 	      grep -m 5 -E "ERROR|Error|Assertion" $$out; \

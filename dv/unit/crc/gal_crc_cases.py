@@ -470,7 +470,13 @@ def generate(test, seed):
             a = rng.randint(100, 140)
             rntis = random_rntis(rng, rng.randint(1, 4))
             d = new(a, rng.randrange(4), rntis, rntis[rng.randrange(len(rntis))])
-            run_decode(d, plan_nodes(rng, d.k, large=True), flip_rate=0.0, steps_max=1)
+            counts = plan_nodes(rng, d.k, large=True)
+            if build["a"] < DCI_A_MAX:
+                # the first verdict's deinterleave must outlast the second decode, so a smaller
+                # build plays its largest K in full nodes, which fill its N exactly
+                d = new(DCI_A_MAX, d.list_log2, rntis, d.rntis[0])
+                counts = [build["node"]] * (d.k // build["node"])
+            run_decode(d, counts, flip_rate=0.0, steps_max=1)
             out += d.lines
             a = rng.randint(1, NODE_MAX - 24)
             rntis = random_rntis(rng, rng.randint(1, 4))

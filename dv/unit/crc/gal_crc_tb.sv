@@ -487,6 +487,15 @@ module gal_crc_tb;
     cons_crc_pi = '0;
     reset_dut();
 
+    // a close pair overlaps only while the first verdict is deinterleaved, one chunk a cycle,
+    // and a second decode of two nodes takes longer than 16 cycles to end
+    if (close_ends && CrcChunks < 16) begin
+      $display("crc_close: left out, as a K of at most %0d is deinterleaved in %0d cycles",
+               CrcKMax, CrcChunks);
+      $display("TEST crc_close SKIP");
+      $finish;
+    end
+
     if (test_name == "accsat") ready_percent = 100;
     if (test_name == "flips") ready_percent = 20;
     play(case_file, decodes);
