@@ -10,8 +10,8 @@ module gal_enc_asm
     localparam int unsigned PartW = EncSegBeatW + 1,
     localparam int unsigned CrcW = 11,
     localparam int unsigned PcRegW = 5,
-    localparam int unsigned PcChunks = 4,
-    localparam int unsigned PcChunkW = $clog2(PcChunks)
+    localparam int unsigned PcChunks = (EncChunks < 4) ? EncChunks : 4,
+    localparam int unsigned PcChunkW = (PcChunks > 1) ? $clog2(PcChunks) : 1
 ) (
     input logic clk,
     input logic rst_n,
