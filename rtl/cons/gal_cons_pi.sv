@@ -30,7 +30,7 @@ module gal_cons_pi
   logic [Lanes:1] shift_s3;
   logic [1:0] insert_s3;
   logic [1:0] clear_q;
-  logic [1:0][DciKMax-1:0][DciKW-1:0] table_q;
+  logic [1:0][CrcKMax-1:0][DciKW-1:0] table_q;
 
   logic [Lanes-1:0][DciKW-1:0] rom_pattern;
   logic [Lanes-1:0][DciKW-1:0] kept;
@@ -122,10 +122,10 @@ module gal_cons_pi
       if (clear_q[b]) begin
         table_q[b] <= '0;
       end else if (insert_s3[b]) begin
-        for (int i = 0; i < DciKMax; i++) begin
+        for (int i = 0; i < CrcKMax; i++) begin
           for (int sh = 1; sh <= Lanes; sh++) begin
             if (shift_s3[sh]) begin
-              table_q[b][i] <= (i < sh) ? kept_s3[i%Lanes] : table_q[b][(i+DciKMax-sh)%DciKMax];
+              table_q[b][i] <= (i < sh) ? kept_s3[i%Lanes] : table_q[b][(i+CrcKMax-sh)%CrcKMax];
             end
           end
         end
@@ -133,6 +133,12 @@ module gal_cons_pi
     end
   end
 
-  assign cons_crc_pi = table_q;
+  // a build holds no K above its N, so the entries past it stay zero
+  always_comb begin
+    cons_crc_pi = '0;
+    for (int b = 0; b < 2; b++) begin
+      cons_crc_pi[b][CrcKMax-1:0] = table_q[b];
+    end
+  end
 
 endmodule
