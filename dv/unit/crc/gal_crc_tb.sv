@@ -488,7 +488,7 @@ module gal_crc_tb;
     reset_dut();
 
     // a close pair overlaps only while the first verdict is deinterleaved, one chunk a cycle,
-    // and a second decode of two nodes takes longer than 16 cycles to end
+    // and below 16 chunks most second decodes end after that
     if (close_ends && CrcChunks < 16) begin
       $display("crc_close: left out, as a K of at most %0d is deinterleaved in %0d cycles",
                CrcKMax, CrcChunks);
