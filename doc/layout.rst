@@ -95,8 +95,22 @@ The layout builds keep ``FgWidth`` at most half of the decoder's N and
 ``NodeMax`` at most ``FgWidth``, as the full build does, and no other shape
 has been tested. ``DecLogNMax`` must not exceed ``EncLogNMax``, because
 gal_cons ranks the decoder's positions from the encoder's reliability table.
+A decoder N of 64 and an encoder N of 128 are the smallest sizes that have
+been linted. At a decoder N of 128 an f/g width of 64 leaves gal_tree_psum's
+chunk select unused, which the lint rejects, so ``n128`` takes an f/g width
+of 32.
 A build clamps the code length to its own N, so it is not a product
 configuration.
+
+K is at most N, so the largest K of a build (``CrcKMax``) is the smaller of
+164 and its N, and its largest A (``CrcAMax``) is 24 less. ``CrcKMax`` sets
+the entries of gal_cons's interleaver table and the entries that gal_crc
+reads from it, the rows of gal_crc's column table, and the number of its
+eight-bit chunks, which in turn sets the decided-bit rows of each path.
+``CrcAMax`` sets gal_crc's seed table and the payload positions of its output
+stage. The per-path state of gal_crc follows ``ListMax``. At full size these
+are the product's figures: K up to 164 in 21 chunks, A up to 140 and the
+whole 160-bit payload.
 
 .. list-table::
    :header-rows: 1
@@ -104,24 +118,24 @@ configuration.
    * - Build
      - Defines
      - Units
-   * - ``list2``
-     - ``GAL_LIST_MAX=2``
-     - gal_crc
    * - ``list2-n128``
      - ``GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
      - gal_tree, gal_node
-   * - ``n256``
-     - ``GAL_DEC_LOG_N_MAX=8``
+   * - ``list2-n64``
+     - ``GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
+     - gal_crc
+   * - ``n128``
+     - ``GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=32``
      - gal_rrec
    * - ``enc-n256``
      - ``GAL_ENC_LOG_N_MAX=8 GAL_DEC_LOG_N_MAX=8``
      - gal_cons, gal_enc
 
-The cells at each build were estimated by scaling the full-size figures of
-``make synth SYNTH_TOP=<module>`` by the parts that depend on the lowered
-sizes, and measured by ``make synth SYNTH_TOP=<module>
-LAYOUT_BUILD=<build>`` where the table says so. The measured figure is the
-cell count of the synthesis report (``synth_stat.txt``).
+Each unit but gal_tree was synthesized at its build by ``make synth
+SYNTH_TOP=<module> LAYOUT_BUILD=<build>`` with ``NUM_CORES=2``, one run at a
+time, and gal_tree's figure is from an earlier run of the same target. Cells and
+area are those of the synthesis report (``synth_stat.txt``), and the slack is
+the worst setup slack at the slow corner before placement (``timing.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -130,44 +144,80 @@ cell count of the synthesis report (``synth_stat.txt``).
      - Build
      - Cells at full size
      - Cells at the build
-     - Source
+     - Area
+     - Worst setup slack
+     - RTL
    * - gal_rrec
-     - ``n256``
+     - ``n128``
      - 67,947
-     - about 35,000, estimated
-     - estimate, the run was stopped before its report
+     - 23,258
+     - 3,079 um^2
+     - +683 ps
+     - 9324cd9
    * - gal_cons
      - ``enc-n256``
      - 65,090
-     - about 43,000, estimated
-     - estimate
+     - 56,990
+     - 8,653 um^2
+     - +626 ps
+     - 1a37162
    * - gal_tree
      - ``list2-n128``
      - 758,091
      - 38,028
-     - ``make synth SYNTH_TOP=gal_tree LAYOUT_BUILD=list2-n128``
+     - not reported
+     - not reported
+     - not recorded
    * - gal_node
      - ``list2-n128``
      - 575,969
-     - about 35,000, estimated
-     - estimate
+     - 64,406
+     - 7,902 um^2
+     - +319 ps
+     - 9324cd9
    * - gal_crc
-     - ``list2``
+     - ``list2-n64``
      - 97,190
-     - 58,008
-     - ``make synth SYNTH_TOP=gal_crc LAYOUT_BUILD=list2``
+     - 38,175
+     - 4,780 um^2
+     - +403 ps
+     - 9324cd9
    * - gal_enc
      - ``enc-n256``
      - 95,830
-     - about 41,000, estimated
-     - estimate
+     - 70,845
+     - 8,681 um^2
+     - +612 ps
+     - 2b9943f
 
-The gal_tree and gal_crc runs were stopped after synthesis, before their
-timing step, so they give no slack. gal_crc stays past 40,000 cells at every
-list size, because its CRC column tables (18,833 cells at ``list2``), its
-output stage (10,837) and its abandonment rule (4,794) take nothing from a
-base size. gal_cons keeps its input interleaver table (26,775 cells at full
-size) for K up to 164 at every build, so it stays near 40,000 cells.
+The gal_tree run was stopped after synthesis, before its timing step, so it
+gives no area or slack.
+
+gal_cons, gal_node and gal_enc stay past 40,000 cells at their builds, and
+none of the smaller builds that were tried brings them under it.
+
+* gal_cons holds its interleaver table (27,131 cells) for K up to 164 at any
+  N of 256 or more, and its reliability ranking (20,277) follows the
+  encoder's N. At encoder and decoder N of 128 the table holds K up to 128
+  (21,947) and the ranking shrinks to 16,542, but the unit grows to 67,595
+  cells, because its schedule RAM falls below the 4,096-bit macro limit and
+  is built from flip-flops (20,664 cells).
+* gal_node carries 27,721 cells in each of its two paths, of which 15,637
+  rank the codewords of the repetition classes, 9,168 prepare the lane sums
+  and 2,729 decode SPC nodes. These are set by the node classes (16
+  codewords over 8 lanes), not by a base size. A list size of 1 does not
+  elaborate, because gal_sort_core needs a candidate count that is a
+  multiple of 8.
+* gal_enc spends 25,141 cells in its output stage, 23,184 in its load stage
+  and 16,063 in its assembly stage. The load stage computes both segment
+  CRCs over 128-bit beats and takes nothing from a base size. An encoder N of
+  128 has not been synthesized for it.
+
+Other builds were synthesized on the way, with the same target. gal_crc was
+58,008 cells at L = 2 with N = 512 in an earlier run, and 48,785 at
+``list2-n128`` with its sizes derived but its chunk counters one bit short.
+gal_rrec was 40,770 cells (5,452 um^2, +612 ps) at a decoder N of 256, and
+23,258 at encoder and decoder N of 128 with an f/g width of 32.
 
 Runs
 ----

@@ -48,9 +48,15 @@ the list engine testbench. Any unit test runs at any build with
 ``-Wall`` and slang.
 
 A case that the build cannot hold, a code above its N or a decode above its
-list size, is left out by the test and counted in the test's output. A test
-whose every case is left out, or whose subject needs a larger build, prints
-``TEST <name> SKIP`` with its reason instead of a pass.
+list size, is left out by the test and counted in the test's output. The
+gal_crc case generator draws its decodes for the build from the same random
+stream as at full size: it scales A into the build's range, caps the list
+and node sizes at the build's and sets N to the build's. It leaves out a
+decode that still has a fixed N or node above the build's, or more positions
+than its N, and it keeps or leaves out a held pair of the close test whole.
+At full size the case files are the same as before. A test whose every case
+is left out, or whose subject needs a larger build, prints ``TEST <name>
+SKIP`` with its reason instead of a pass.
 
 .. list-table::
    :header-rows: 1
@@ -58,18 +64,21 @@ whose every case is left out, or whose subject needs a larger build, prints
    * - Build
      - Test
      - Left out
-   * - ``list2``
-     - ``test-crc``
-     - decodes above L = 2, dropped by the case generator and counted in the
-       first line of the case file. lineage and accsat hold only L = 8
-       decodes and print SKIP
    * - ``list2-n128``
      - ``test-engine``
      - decodes above N = 128 or L = 2. bench and noise print SKIP, as their
        codes are N = 512 at L = 8, and roots prints SKIP, as its root nodes
        are of size 32. The C model is compiled with ``GAL_NODE_MAX`` = 16,
        so that its schedules stop at nodes of 16
-   * - ``n256``
+   * - ``list2-n64``
+     - ``test-crc``
+     - decodes with more positions than N = 64, and the abandon cases, whose
+       boundaries are set at N = 512. abandon prints SKIP, and so does
+       accsat where all three of its decodes are left out. close prints
+       SKIP, because its pairs overlap only while the first verdict is
+       deinterleaved, and a K of at most 64 takes 8 cycles, fewer than the
+       second decode takes to end
+   * - ``n128``
      - ``test-rrec``
      - nothing, as the test draws every code length up to the build's N
    * - ``enc-n256``
@@ -78,12 +87,57 @@ whose every case is left out, or whose subject needs a larger build, prints
        N = 256. enc_two_seg and enc_evt_full print SKIP, as two segments take
        N = 512 at least
 
-The gal_crc test at ``list2`` passed clean, flips, crcpos, rnti, abort,
-reset, abandon and abandon_random on both seeds in its first run, with
-lineage and accsat printing SKIP. dense and close failed there on a flags
-line read with eight masks, which the testbench now reads with one mask per
-path. The run after that change was stopped part-way, after clean, flips,
-dense and crcpos had passed. The other builds' tests have not completed a run.
+Each target was run on its own with ``LAYOUT_BUILD=<build>
+BUILD=build/builds/<build>``, which is what ``make test-builds`` runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - Result
+     - Left out per run
+   * - ``test-engine``
+     - ``list2-n128``
+     - 19 pass, 6 SKIP (bench, noise and roots on both seeds), 3 fail
+       (abandon on both seeds, abort on seed 1)
+     - 4 of the directed cases and 30 of the 38 abandon cases, none of the
+       others
+   * - ``test-crc``
+     - ``list2-n64``
+     - 19 pass, 5 SKIP (abandon on both seeds, close on both seeds, accsat
+       on seed 2)
+     - 1 to 32 decodes of the 3 to 150 of a test, all 11 of abandon and all
+       3 of accsat on seed 2
+   * - ``test-rrec``
+     - ``n128``
+     - 3 of 3 pass
+     - nothing
+   * - ``test-cons``
+     - ``enc-n256``
+     - 12 of 12 pass
+     - 268 encoder cases, about 11,160 code checks and 280 builds
+   * - ``test-enc``
+     - ``enc-n256``
+     - 24 pass, 6 SKIP (enc_two_seg and enc_evt_full in each of the three
+       runs)
+     - 108 of the 146 encoder cases
+
+The three engine failures at ``list2-n128`` are known issues of this build.
+abandon keeps 8 of its 38 decodes, because most of its codes need an N above
+128, and with 2 of them abandoned it fails its own check that at least 5 end
+each way. abort seed 1 fails gal_tree_chk's ``a_abort_reported`` at cycle
+1351: an abort came while gal_tree_exec was draining after the last node,
+and gal_tree_exec does not record an abort in that state, so its end event
+is not flagged as aborted. gal_crc takes the abort from the job manager as
+well, so the verdict is still an aborted one. The engine test at full size
+passes abort on both seeds, so whether the gap is reached there has not been
+shown.
+
+The gal_crc test at ``list2-n128`` found that the chunk count did not fit
+its counters when a code filled every chunk (K of 121 to 128 at N = 128, and
+by the same count K of 57 to 64 at N = 64), so the decode never ended and the
+watchdog failed the run. The counters are now one bit wider.
 
 Coverage
 --------

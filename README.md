@@ -291,16 +291,17 @@ placed at 50% utilization so that its cells fill the core.
 
 | unit | cells at full size | layout build | cells at the layout build | make target |
 |---|---|---|---|---|
-| gal_rrec | 67,947 | `n256` (N up to 256) | about 35,000, estimated | not synthesized |
-| gal_cons | 65,090 | `enc-n256` (encoder and decoder N up to 256) | about 43,000, estimated | not synthesized |
+| gal_rrec | 67,947 | `n128` (N up to 128, f/g width 32) | 23,258 | `synth SYNTH_TOP=gal_rrec LAYOUT_BUILD=n128` |
+| gal_cons | 65,090 | `enc-n256` (encoder and decoder N up to 256) | 56,990 | `synth SYNTH_TOP=gal_cons LAYOUT_BUILD=enc-n256` |
 | gal_tree | 758,091 | `list2-n128` (L up to 2, N up to 128, f/g width 16, node size 16) | 38,028 | `synth SYNTH_TOP=gal_tree LAYOUT_BUILD=list2-n128` |
-| gal_node | 575,969 | `list2-n128` | about 35,000, estimated | not synthesized |
-| gal_crc | 97,190 | `list2` (L up to 2) | 58,008 | `synth SYNTH_TOP=gal_crc LAYOUT_BUILD=list2` |
-| gal_enc | 95,830 | `enc-n256` | about 41,000, estimated | not synthesized |
+| gal_node | 575,969 | `list2-n128` | 64,406 | `synth SYNTH_TOP=gal_node LAYOUT_BUILD=list2-n128` |
+| gal_crc | 97,190 | `list2-n64` (L up to 2, N up to 64, f/g width 16, node size 16) | 38,175 | `synth SYNTH_TOP=gal_crc LAYOUT_BUILD=list2-n64` |
+| gal_enc | 95,830 | `enc-n256` | 70,845 | `synth SYNTH_TOP=gal_enc LAYOUT_BUILD=enc-n256` |
 
-The measured figures are the cell counts of the synthesis reports, and the
-estimates scale the full-size figures by the parts that depend on the
-lowered sizes. The Layout chapter gives the builds and the reasons.
+The figures are the cell counts of the synthesis reports. gal_cons, gal_node
+and gal_enc stay past 40,000 cells at their builds. The Layout chapter gives
+the builds, the area and slack of each run, the parts that keep these three
+units large and the smaller builds that were tried.
 
 | unit | stage reached | setup slack WC / BC | hold slack WC / BC | DRC | unrouted nets | cells | core | utilization | make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -383,15 +384,20 @@ and `dv/formal/known_failures.txt`.
   the 384 metric bits drives 31 comparators. Registering those bits first,
   or splitting the compare over a stage, has not been tried. gal_srch was
   stopped twice in detailed routing, and gal_host has not been run. No unit
-  has been laid out at its layout build. gal_crc has no build under 40,000
-  cells (58,008 at L = 2), because its CRC column tables, output stage and
-  abandonment rule (34,464 cells) take nothing from a base size. gal_cons and
-  gal_enc are estimated at about 43,000 and 41,000 cells at their builds,
-  and gal_rrec, gal_cons, gal_node and gal_enc have not been synthesized at
-  their builds. The unit tests at the layout builds (`test-builds`) have run
-  in part: gal_crc at `list2` and gal_rrec at `n256` were cut off before
-  their reruns ended, and the engine, gal_cons and gal_enc tests at their
-  builds have not run.
+  has been laid out at its layout build. gal_cons (56,990 cells at
+  `enc-n256`), gal_node (64,406 at `list2-n128`) and gal_enc (70,845 at
+  `enc-n256`) stay past 40,000 cells at their builds. gal_cons grows to
+  67,595 cells at encoder and decoder N of 128, where its schedule RAM is
+  built from flip-flops, gal_node does not elaborate at a list size of 1,
+  and gal_enc's load stage (23,184 cells) takes nothing from a base size.
+  gal_enc has not been synthesized at a smaller encoder N. The unit tests at
+  the layout builds (`test-builds`) have run target by target and pass,
+  except three runs of test-engine at `list2-n128`: abandon keeps too few
+  decodes at N = 128 on both seeds, and abort seed 1 fails
+  `a_abort_reported`, because gal_tree_exec does not record an abort that
+  comes while it drains after the last node. gal_crc's close test and its
+  abandon boundary cases are left out at `list2-n64` (the Verification
+  chapter gives the counts).
 - Proofs: the gal_sort slot and selection checks are proved only on a small
   instance of its core (L = 2, 8 candidates). At L = 4 with 16 candidates
   (`formal_sort_slots_l4`, `formal_sort_selection_l4`) they are not decided
