@@ -237,7 +237,8 @@ module gal_crc_tb;
       case (word)
         "skipped": begin
           code = $fscanf(fd, "%d", value);
-          $display("crc skipped %0d decodes above L = %0d or N = %0d", value, ListMax, DecNMax);
+          $display("crc skipped %0d decodes above L = %0d, N = %0d or node size %0d", value,
+                   ListMax, DecNMax, NodeMax);
         end
         "case": begin
           cases_read++;
@@ -485,6 +486,15 @@ module gal_crc_tb;
     cons_eng_ctx = '0;
     cons_crc_pi = '0;
     reset_dut();
+
+    // a close pair overlaps only while the first verdict is deinterleaved, one chunk a cycle,
+    // and below 16 chunks most second decodes end after that
+    if (close_ends && CrcChunks < 16) begin
+      $display("crc_close: left out, as a K of at most %0d is deinterleaved in %0d cycles",
+               CrcKMax, CrcChunks);
+      $display("TEST crc_close SKIP");
+      $finish;
+    end
 
     if (test_name == "accsat") ready_percent = 100;
     if (test_name == "flips") ready_percent = 20;
