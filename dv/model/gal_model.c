@@ -1042,6 +1042,12 @@ static int decoder_run(decoder_t *dec, const gal_node_rec_t *records,
   return 0;
 }
 
+uint32_t gal_abandon_theta(uint32_t threshold, int mode) {
+  uint32_t punctured = threshold >> 16;
+  if (mode != GAL_RM_REPETITION && punctured) return punctured;
+  return threshold & 0xffffu;
+}
+
 static int valid_list_size(int list_size) {
   return list_size == 1 || list_size == 2 || list_size == 4 || list_size == 8;
 }
@@ -1060,7 +1066,7 @@ int gal_decode(const gal_job_t *job, const int8_t *channel_llr,
   result->rnti_index = -1;
   result->abs_metric = -1;
   if (!valid_list_size(job->list_size) || job->rnti_count < 1 ||
-      job->rnti_count > GAL_RNTI_MAX || job->abandon_threshold > GAL_ABANDON_MAX)
+      job->rnti_count > GAL_RNTI_MAX)
     return -1;
   if (gal_code_build(job->a, job->e, &code) != 0) return -1;
 
@@ -1089,7 +1095,7 @@ int gal_decode(const gal_job_t *job, const int8_t *channel_llr,
   for (i = 0; i < job->rnti_count; i++) dec->rnti[i] = job->rnti[i] & 0xffffu;
   for (i = 0; i < code.a; i++)
     dec->column[i] = gal_crc24c_column(code.a + 23 - i);
-  dec->abandon_threshold = job->abandon_threshold;
+  dec->abandon_threshold = gal_abandon_theta(job->abandon_threshold, code.mode);
   dec->trace = trace;
   dec->pool[0].crc_state = gal_crc_init_state(code.a);
   dec->pool[0].rnti_mask = (1u << job->rnti_count) - 1;

@@ -29,8 +29,7 @@ extern "C" {
 #define GAL_CYCLES_PER_STEP 6
 #define GAL_FG_WIDTH 64
 #define GAL_ABANDON_FRAC_BITS 16
-#define GAL_ABANDON_MAX 0xffffu
-#define GAL_ABANDON_DEFAULT 0x5600u
+#define GAL_ABANDON_DEFAULT 0x55005600u
 
 enum gal_rm_mode {
   GAL_RM_REPETITION = 0,
@@ -82,7 +81,7 @@ typedef struct {
   int rnti_count;
   uint32_t rnti[GAL_RNTI_MAX];
   uint32_t class_mask;
-  uint32_t abandon_threshold; /* 16 fraction bits, 0 disables */
+  uint32_t abandon_threshold; /* descriptor field, one theta per mode */
   FILE *trace;                /* overrides GAL_MODEL_TRACE when set */
 } gal_job_t;
 
@@ -122,6 +121,9 @@ int gal_encode(const gal_code_t *code, const uint8_t *payload, uint32_t rnti,
 /* rate recovery into tree order */
 void gal_rate_recover(const gal_code_t *code, const int8_t *channel_llr,
                       int16_t *root_llr);
+
+/* theta of a code from the threshold field: bits 31:16 for E < N when not 0 */
+uint32_t gal_abandon_theta(uint32_t threshold, int mode);
 
 /* bit-true list decoder */
 int gal_decode(const gal_job_t *job, const int8_t *channel_llr,

@@ -218,7 +218,7 @@ static int run_noise(const options_t *opt) {
     time_sum += (double)result.cycles / result.full_cycles;
   }
   share = time_sum / opt->frames;
-  printf("noise a=%d e=%d list=%d mask=0x%03x abandon=%u frames %d: mean "
+  printf("noise a=%d e=%d list=%d mask=0x%03x abandon=0x%08x frames %d: mean "
          "decode time %.1f%% of the full %d cycles, %d ended on flags, %d "
          "abandoned, %d false alarms, target at most %.0f%%: %s\n",
          opt->a, opt->e, opt->list_size, opt->class_mask, opt->abandon,
@@ -242,9 +242,10 @@ int main(int argc, char **argv) {
     return 2;
   }
   printf("code a=%d k=%d e=%d n=%d mode=%d, list %d, class mask 0x%03x, "
-         "abandonment threshold 0x%04x, BPSK AWGN, snr is Es/N0, channel llr "
-         "= clamp(round(%.3f * r / sigma), -31, 31)\n",
+         "abandonment threshold 0x%08x (theta 0x%04x), BPSK AWGN, snr is "
+         "Es/N0, channel llr = clamp(round(%.3f * r / sigma), -31, 31)\n",
          opt.a, code.k, opt.e, code.n, code.mode, opt.list_size,
-         opt.class_mask, opt.abandon, opt.scale);
+         opt.class_mask, opt.abandon, gal_abandon_theta(opt.abandon, code.mode),
+         opt.scale);
   return opt.noise ? run_noise(&opt) : run_bler(&opt, &code);
 }

@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -234,6 +235,93 @@ static void check_invalid(void) {
   CHECK(gal_decode(&job, llr, &result) >= 0, "erased frame rejected");
 }
 
+/* results that must agree between two decodes of one frame */
+static int same_result(const gal_result_t *x, const gal_result_t *y, int a) {
+  return x->status == y->status && x->early_end == y->early_end &&
+         x->nodes == y->nodes && x->decided == y->decided &&
+         x->list_steps == y->list_steps && x->abs_metric == y->abs_metric &&
+         x->rnti_index == y->rnti_index &&
+         memcmp(x->payload, y->payload, (size_t)a) == 0;
+}
+
+/*
+ * Each mode takes its own half of the threshold field. A frame counts as
+ * telling the halves apart when the two thetas alone give different ends.
+ */
+static void check_threshold_halves(gal_rng_t *rng, int frames) {
+  static const uint32_t thetas[2][2] = {{0x6000u, 0x2000u}, {0x2400u, 0x7000u}};
+  int apart[3] = {0, 0, 0}, frame;
+
+  for (frame = 0; frame < frames; frame++) {
+    int wanted = frame % 3, pair = (frame / 3) % 2, a, e, i;
+    uint32_t repetition = thetas[pair][0], punctured = thetas[pair][1];
+    uint32_t field = punctured << 16 | repetition, own, other;
+    double sigma = 0.6 + 0.1 * gal_rng_range(rng, 0, 6);
+    gal_job_t job;
+    gal_result_t with_field, with_own, with_other, upper_only;
+    gal_code_t code;
+    uint8_t payload[GAL_A_MAX], coded[GAL_E_MAX];
+    int8_t llr[GAL_E_MAX];
+
+    do {
+      a = gal_rng_range(rng, 12, 64);
+      e = draw_e(rng, a + GAL_CRC_LEN, wanted);
+    } while (e < 0);
+    gal_code_build(a, e, &code);
+    own = code.mode == GAL_RM_REPETITION ? repetition : punctured;
+    other = code.mode == GAL_RM_REPETITION ? punctured : repetition;
+    CHECK(gal_abandon_theta(field, code.mode) == own,
+          "threshold 0x%08x mode %d gives theta 0x%04x", (unsigned)field,
+          code.mode, (unsigned)gal_abandon_theta(field, code.mode));
+    CHECK(gal_abandon_theta(repetition, code.mode) == repetition,
+          "threshold 0x%08x mode %d ignores its zero upper half",
+          (unsigned)repetition, code.mode);
+
+    memset(&job, 0, sizeof(job));
+    job.a = a;
+    job.e = e;
+    job.list_size = 8;
+    job.rnti_count = 1;
+    job.rnti[0] = (uint32_t)gal_rng_range(rng, 0, 65535);
+    job.class_mask = GAL_CLASS_MASK_BUILD;
+    for (i = 0; i < a; i++) payload[i] = gal_rng_next(rng) & 1;
+    gal_encode(&code, payload, job.rnti[0], coded);
+    for (i = 0; i < e; i++) {
+      double signal = frame % 4 == 3 ? 0.0 : coded[i] ? -1.0 : 1.0;
+      double value = floor(6.0 * (signal + sigma * gal_rng_gauss(rng)) / sigma + 0.5);
+      llr[i] = (int8_t)(value > 31 ? 31 : value < -31 ? -31 : value);
+    }
+
+    job.abandon_threshold = field;
+    gal_decode(&job, llr, &with_field);
+    job.abandon_threshold = own;
+    gal_decode(&job, llr, &with_own);
+    job.abandon_threshold = other;
+    gal_decode(&job, llr, &with_other);
+    job.abandon_threshold = 0xffff0000u & field;
+    gal_decode(&job, llr, &upper_only);
+    CHECK(same_result(&with_field, &with_own, a),
+          "frame %d a=%d e=%d mode %d: field 0x%08x decodes unlike theta 0x%04x",
+          frame, a, e, code.mode, (unsigned)field, (unsigned)own);
+    if (code.mode == GAL_RM_REPETITION)
+      CHECK(upper_only.early_end != 2,
+            "frame %d a=%d e=%d: a zero lower half abandons a repetition code",
+            frame, a, e);
+    else
+      CHECK(same_result(&upper_only, &with_own, a),
+            "frame %d a=%d e=%d mode %d: upper half alone decodes unlike theta 0x%04x",
+            frame, a, e, code.mode, (unsigned)own);
+    apart[code.mode] += with_own.early_end != with_other.early_end ||
+                        with_own.status != with_other.status;
+  }
+  printf("threshold halves: %d, %d and %d frames of repetition, puncturing and "
+         "shortening codes end apart under the two halves\n",
+         apart[0], apart[1], apart[2]);
+  for (frame = 0; frame < 3; frame++)
+    CHECK(apart[frame] * 20 >= frames / 3,
+          "mode %d: only %d frames tell the halves apart", frame, apart[frame]);
+}
+
 /* a root that is one node, and erased input */
 static void check_corners(gal_rng_t *rng) {
   static const int lists[4] = {1, 2, 4, 8};
@@ -464,6 +552,7 @@ int main(int argc, char **argv) {
   check_clean_frames(&rng, frames);
   check_wrong_rnti(&rng, 300);
   check_corners(&rng);
+  check_threshold_halves(&rng, 600);
   check_brute_force(&rng, 4, 8, 2000, GAL_CLASS_MASK_BUILD);
   check_brute_force(&rng, 4, 8, 2000, GAL_CLASS_MASK_BASIC);
   check_brute_force(&rng, 5, 12, 1000, GAL_CLASS_MASK_BUILD);
