@@ -7,6 +7,8 @@
     int tag;
     longint unsigned start_cycle;
     longint unsigned front_cycle;
+    longint unsigned filled_cycle;
+    longint unsigned built_cycle;
     longint unsigned end_cycle;
     longint unsigned verdict_cycle;
     gal_verdict_t verdict;
@@ -20,9 +22,12 @@
   } hyp_expect_t;
 
   // one entry per engine start, in start order. The front cycle is the last filled or built
-  // handshake of the start's tag since that tag's previous start, 0 when there was none.
+  // handshake of the start's tag since that tag's previous start, 0 when there was none, and the
+  // filled and built cycles are those two handshakes apart.
   srch_hyp_t srch_hyps[$];
   longint unsigned srch_front_cycle[int];
+  longint unsigned srch_filled_cycle[int];
+  longint unsigned srch_built_cycle[int];
   int srch_end_next;
   int srch_verdict_next;
   int srch_probe_errors;
@@ -31,15 +36,19 @@
     if (!rst_n) begin
       srch_hyps.delete();
       srch_front_cycle.delete();
+      srch_filled_cycle.delete();
+      srch_built_cycle.delete();
       srch_end_next = 0;
       srch_verdict_next = 0;
       srch_probe_errors = 0;
     end else begin
       if (u_dut.rrec_srch_filled_valid && u_dut.srch_rrec_filled_ready) begin
         srch_front_cycle[int'(u_dut.rrec_srch_filled.tag)] = cycle;
+        srch_filled_cycle[int'(u_dut.rrec_srch_filled.tag)] = cycle;
       end
       if (u_dut.cons_srch_built_valid && u_dut.srch_cons_built_ready) begin
         srch_front_cycle[int'(u_dut.cons_srch_built.tag)] = cycle;
+        srch_built_cycle[int'(u_dut.cons_srch_built.tag)] = cycle;
       end
       if (u_dut.srch_tree_start_valid && u_dut.tree_srch_start_ready) begin
         srch_hyp_t hyp;
@@ -49,6 +58,14 @@
         if (srch_front_cycle.exists(hyp.tag)) begin
           hyp.front_cycle = srch_front_cycle[hyp.tag];
           srch_front_cycle.delete(hyp.tag);
+        end
+        if (srch_filled_cycle.exists(hyp.tag)) begin
+          hyp.filled_cycle = srch_filled_cycle[hyp.tag];
+          srch_filled_cycle.delete(hyp.tag);
+        end
+        if (srch_built_cycle.exists(hyp.tag)) begin
+          hyp.built_cycle = srch_built_cycle[hyp.tag];
+          srch_built_cycle.delete(hyp.tag);
         end
         srch_hyps.push_back(hyp);
       end
@@ -147,6 +164,10 @@
     int flagged;
     int abandoned;
     real decided_sum;
+    longint unsigned sched_wait;
+    longint unsigned sched_wait_first;
+    int sched_waits;
+    int handoffs_missing;
   } time_sum_t;
 
   function automatic longint unsigned clamp_span(longint signed lo, longint signed hi,
@@ -155,10 +176,28 @@
     return (top > lo) ? longint'(top - lo) : 0;
   endfunction
 
+  // Cycles in which the engine is idle after the previous end, the hypothesis's llrs are filled
+  // and its schedule is not built. A handshake counts from the cycle after it, because the start
+  // can follow it no earlier.
+  function automatic longint unsigned sched_wait(int h);
+    longint unsigned idle_after = (h > 0) ? srch_hyps[h-1].end_cycle : 0;
+    longint unsigned filled = srch_hyps[h].filled_cycle;
+    longint unsigned after = (filled > idle_after) ? filled : idle_after;
+    return clamp_span(after, srch_hyps[h].built_cycle, srch_hyps[h].start_cycle - 1);
+  endfunction
+
   // periods of one job's hypotheses: start to the next start, the last one start to verdict
   function automatic void job_periods(int first, int count, ref time_sum_t sum);
     for (int h = first; h < first + count && h < srch_hyps.size(); h++) begin
       longint unsigned period;
+      if (srch_hyps[h].filled_cycle == 0 || srch_hyps[h].built_cycle == 0) begin
+        sum.handoffs_missing++;
+      end else begin
+        longint unsigned wait_cycles = sched_wait(h);
+        sum.sched_wait += wait_cycles;
+        if (h == first) sum.sched_wait_first += wait_cycles;
+        if (wait_cycles != 0) sum.sched_waits++;
+      end
       if (h + 1 < first + count && h + 1 < srch_hyps.size()) begin
         srch_hyp_t next = srch_hyps[h + 1];
         period = next.start_cycle - srch_hyps[h].start_cycle;
@@ -249,6 +288,11 @@
     end
   endtask
 
+  function automatic string sched_text(time_sum_t sum);
+    return $sformatf("%0d cycles over %0d of %0d hypotheses, %0d of the cycles before a job's first hypothesis",
+                     sum.sched_wait, sum.sched_waits, sum.hyps, sum.sched_wait_first);
+  endfunction
+
   function automatic string wait_text(time_sum_t sum);
     return $sformatf("%0d cycles after ends over %0d of %0d gaps, %0d after verdicts, mean end to next start %0.1f",
                      sum.front_wait_end, sum.waits, sum.gaps, sum.front_wait_verdict,
@@ -264,7 +308,7 @@
     watchdog_raise(longint'(hyps) * 3 * 2 * 4000 + 1_000_000);
     search_start(1'b0);
     void'(load_decode_cases("search_noise.txt"));
-    note($sformatf("abandonment threshold 0x%04h, a=40 L=8, one rnti, %0d noise and %0d dci hypotheses per level, dci at the 1%% point + %0.1f db",
+    note($sformatf("abandonment threshold 0x%08h, a=40 L=8, one rnti, %0d noise and %0d dci hypotheses per level, dci at the 1%% point + %0.1f db",
                    AbandonDefault, hyps, hyps, SearchDciMarginDb));
     foreach (levels[k]) begin
       time_sum_t noise;
@@ -305,6 +349,12 @@
                        full.record_sum / real'(full.hyps)));
         note({"  engine waits for the front end, noise: ", wait_text(noise)});
         note({"  engine waits for the front end, dci: ", wait_text(full)});
+        note({"  engine waits for a schedule, noise: ", sched_text(noise)});
+        note({"  engine waits for a schedule, dci: ", sched_text(full)});
+        expect_equal($sformatf("al %0d: hypotheses started without a filled and a built handshake",
+                               levels[k]), noise.handoffs_missing + full.handoffs_missing, 0);
+        expect_equal($sformatf("al %0d: cycles the engine waits for a schedule in the noise search",
+                               levels[k]), noise.sched_wait, 64'(0));
         note($sformatf("  model: %0d of %0d noise hypotheses ended by flags, %0d abandoned, mean %0.1f%% of positions decided",
                        noise.flagged, noise.hyps, noise.abandoned,
                        100.0 * noise.decided_sum / real'(noise.hyps)));
