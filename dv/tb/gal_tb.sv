@@ -244,6 +244,7 @@ module gal_tb;
 `include "gal_tb_demap.svh"
 `include "gal_tb_search.svh"
 `include "gal_tb_search_time.svh"
+`include "gal_tb_threshold.svh"
 `include "gal_tb_tests.svh"
 
   // watchdog

@@ -435,7 +435,7 @@ module gal_tb_cover
       end
     end
     search_two_sizes = desc.size1 != 0;
-    search_abandon = desc.threshold[15:0] != 0;
+    search_abandon = desc.threshold != 0;
     for (int level = 0; level <= 4; level++) begin
       if (present[level]) begin
         search_level = 1 << level;

@@ -43,12 +43,14 @@
     if (gal_tb.watchdog_limit < limit) gal_tb.watchdog_limit = limit;
   endfunction
 
-  // the specification's default abandonment threshold for software, 0.336
-  localparam int AbandonDefault = 32'h0000_5600;
+  // default threshold field for software, 0.332 for punctured and shortened codes (bits 31:16)
+  // and 0.336 for repetition (bits 15:0)
+  localparam int AbandonDefault = 32'h5500_5600;
 
+  // the whole field in hex (+THRESHOLD=55005600)
   function automatic int plusarg_threshold();
     int threshold = AbandonDefault;
-    void'($value$plusargs("THRESHOLD=%d", threshold));
+    void'($value$plusargs("THRESHOLD=%h", threshold));
     return threshold;
   endfunction
 
@@ -504,7 +506,7 @@
     engine_start(1'b0, 3);
     full_start_lists();
     void'(load_decode_cases("decode_noise.txt"));
-    note($sformatf("abandonment threshold 0x%04h, %0d full and %0d noise frames per level",
+    note($sformatf("abandonment threshold 0x%08h, %0d full and %0d noise frames per level",
                    threshold, full_frames, noise_frames));
     foreach (e_list[k]) begin
       real noise_sum = 0.0;
@@ -641,6 +643,6 @@
       submit_full($urandom % RingCount, dec_cases[i], dec_cases[i].list_log2, frame_threshold,
                   llr, entry);
     end
-    note($sformatf("%0d of %0d frames decoded with threshold %0d", given, dec_cases.size(),
+    note($sformatf("%0d of %0d frames decoded with threshold 0x%08h", given, dec_cases.size(),
                    threshold));
   endtask

@@ -304,7 +304,7 @@
     for (int i = first_verdict; i < hyp_times.size(); i++) begin
       verdict_sum += real'(hyp_times[i].verdict_cycle - hyp_times[i].filled_cycle);
     end
-    note($sformatf("search of 40 hypotheses (4 dci, 36 noise), a=40 L=8, threshold 0x%04h: %0d cycles from dispatch to completion (target 36000), memory %s",
+    note($sformatf("search of 40 hypotheses (4 dci, 36 noise), a=40 L=8, threshold 0x%08h: %0d cycles from dispatch to completion (target 36000), memory %s",
                    threshold, cycles, bus_name));
     if (hyp_times.size() > first_verdict) begin
       note($sformatf("  %0d verdicts, mean %0.1f cycles from llrs resident to verdict",
@@ -344,12 +344,14 @@
     return cand;
   endfunction
 
-  // off, the default, or a value between a fifth and three quarters
+  // off, the default, or halves between a fifth and three quarters, the upper one at times 0
   function automatic int random_threshold();
     int pick = $urandom % 10;
+    int lower = urange(32'h3000, 32'hC000);
     if (pick < 4) return 0;
     if (pick < 8) return AbandonDefault;
-    return urange(32'h3000, 32'hC000);
+    if (pick < 9) return lower;
+    return (urange(32'h3000, 32'hC000) << 16) | lower;
   endfunction
 
   task automatic random_search(int ring, int cand_max, bit allow_bad, output job_t job);
@@ -409,7 +411,7 @@
     param.threshold = random_threshold();
     submit_search(ring, region, cands, param, job);
     if (verbose || srch_status[job.case_index] != STATUS_OK) begin
-      note($sformatf("search ring %0d: %0d cands over %0d cces, sizes %0d/%0d, %0d rntis, threshold 0x%04h, %0d hits, status %0d",
+      note($sformatf("search ring %0d: %0d cands over %0d cces, sizes %0d/%0d, %0d rntis, threshold 0x%08h, %0d hits, status %0d",
                      ring, cand_count, cce_count, a, size1, rnti_count, param.threshold,
                      srch_hits[job.case_index].size(), srch_status[job.case_index]));
     end
@@ -940,7 +942,7 @@
             cand_t repeats[$];
             srch_param_t param;
             job_t job;
-            string who = $sformatf("sizes %0d, %s, %s, threshold 0x%04h", two_sizes + 1,
+            string who = $sformatf("sizes %0d, %s, %s, threshold 0x%08h", two_sizes + 1,
                                    duplicate ? "repeated candidates" : "unique candidates",
                                    planted ? "dci" : "noise",
                                    threshold_on ? AbandonDefault : 0);

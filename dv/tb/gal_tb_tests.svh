@@ -303,7 +303,6 @@
     d = good_decode(); d.e_len = 16'd8193; cases.push_back('{"decode_e_8193", d});
     d = good_decode(); d.e_len = 16'hFFFF; cases.push_back('{"decode_e_ffff", d});
     d = good_decode(); d.e_len = 16'd0; cases.push_back('{"decode_e_0", d});
-    d = good_decode(); d.threshold = 32'h0001_0000; cases.push_back('{"decode_threshold", d});
     d = good_decode(); d.cand_addr = 64'h100; cases.push_back('{"decode_cand_addr", d});
     d = good_decode(); d.size1 = 16'd40; cases.push_back('{"decode_size1", d});
     d = good_decode(); d.cce_count = 16'd1; cases.push_back('{"decode_cce_count", d});
@@ -326,7 +325,6 @@
     d = good_search(); d.cce_count = 16'd257; cases.push_back('{"search_cce_count_257", d});
     d = good_search(); d.cand_count = 16'd0; cases.push_back('{"search_cand_count_0", d});
     d = good_search(); d.cand_count = 16'd65; cases.push_back('{"search_cand_count_65", d});
-    d = good_search(); d.threshold = 32'h8000_0000; cases.push_back('{"search_threshold", d});
     d = good_search(); d.src_addr[6:0] = 7'h40; cases.push_back('{"search_src_align", d});
     d = good_search(); d.cand_addr[3:0] = 4'h4; cases.push_back('{"search_cand_align", d});
     d = good_search(); d.dst_addr[4:0] = 5'h08; cases.push_back('{"search_dst_align", d});
@@ -869,6 +867,7 @@
       "search_reset": test_search_reset();
       "search_noise_time": test_search_noise_time();
       "search_schedule_reuse": test_search_schedule_reuse();
+      "threshold_halves": test_threshold_halves();
       "mixed_rings": test_mixed_rings();
       "reg_access": test_reg_access();
       "reset_first_access": test_reset_first_access();

@@ -30,7 +30,7 @@ TB_TESTS_DECODE_FULL := decode_full_clean decode_class_cover decode_full_l1 deco
 # blind search tests
 TB_TESTS_SEARCH := search_bench search_bench_default search_random search_two_sizes search_nested \
 	search_size_repeat search_cand_error search_gather_error search_abort search_reset mixed_rings \
-	search_cover search_abort_phases search_noise_time search_schedule_reuse
+	search_cover search_abort_phases search_noise_time search_schedule_reuse threshold_halves
 
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE)
 TB_TESTS += $(TB_TESTS_DECODE_FULL) $(TB_TESTS_SEARCH)

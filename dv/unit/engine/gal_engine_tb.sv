@@ -25,7 +25,7 @@ module gal_engine_tb
 
   localparam int unsigned WatchdogCycles = 20000;
   localparam int unsigned ClassMaskBuild = 32'(NodeClassEnable);
-  // default abandonment threshold of the decoder chapter
+  // repetition-mode half of the default abandonment threshold
   localparam int AbandonDefault = 'h5600;
   localparam int unsigned BenchCycleTarget = 1300;
   localparam int unsigned SubblockPattern[32] = '{
