@@ -640,7 +640,9 @@ Figures
 
 The figures are for the benchmark payload (A = 40, K = 64, N = 512, L = 8,
 class mask 0x1FF) at aggregation levels 4, 8 and 16, with the default
-threshold and the quantization of `Error rate`_. The noise time is the mean
+threshold field 0x55005600 and the quantization of `Error rate`_. Level 4
+(E = 432) is punctured and takes theta 0x5500, and levels 8 and 16 are in
+repetition mode and take 0x5600. The noise time is the mean
 cycle count of a noise-only decode as a share of the full decode of the same
 code (341 cycles). A missed detection is a frame that the rule ends and that
 the same decoder without the rule decodes correctly. It is counted at the
@@ -659,12 +661,12 @@ the floating-point decoder.
      - Gap
      - Missed detections
    * - 4 (432)
-     - 40.1%
+     - 37.6%
      - 0 of 20,000
-     - -7.120 dB
+     - -7.083 dB
      - -7.278 dB
-     - 0.158 dB
-     - 0.46% at -7.25 dB
+     - 0.195 dB
+     - 0.68% at -7.25 dB
    * - 8 (864)
      - 35.7%
      - 0 of 20,000
@@ -1224,8 +1226,10 @@ end later than 8 cycles after a stop.
 
 The ``noise`` test measures the engine alone. Its testbench holds the next
 hypothesis ready, as a front end that keeps up would, and the full decode in
-the denominator is measured from start to verdict. The engine period at
-E = 432 misses the target. Most of the gap is the time between nodes, about
+the denominator is measured from start to verdict. It gives every code the
+repetition-mode default 0x5600, so its E = 432 decodes run at a higher
+threshold than the punctured default 0x5500. The engine period at E = 432
+misses the target. Most of the gap is the time between nodes, about
 10 cycles where the cycle count of `Decode cycle count`_ budgets the descent
 alone, and the 14 cycles from a start to the first candidates, while a
 stopped decode now costs about 13 cycles from its stopping node's last
@@ -1316,9 +1320,9 @@ bracketing SNR points.
      - Gap
      - Target
    * - N = 512, K = 64 (A = 40, E = 432)
-     - -7.120 dB
+     - -7.083 dB
      - -7.278 dB
-     - 0.158 dB
+     - 0.195 dB
      - within 0.25 dB
    * - N = 512, K = 64 (A = 40, E = 864)
      - -10.140 dB
@@ -1338,7 +1342,9 @@ bracketing SNR points.
 
 ``make model-bler-512 MODEL_ABANDON=0`` runs the first code without the
 abandonment rule. It gave -7.229 dB against the same float point, a gap of
-0.049 dB, so the rule costs 0.11 dB at aggregation level 4. The noise-only
+0.049 dB, so the rule at theta 0x5500 costs 0.15 dB at aggregation level 4.
+The first code is punctured and the others are in repetition mode, so only
+the first depends on bits 31:16 of the threshold field. The noise-only
 decode times are given in `Metric abandonment`_.
 
 Reference model

@@ -176,8 +176,8 @@ figures). A run on an idle two-core machine has not been made.
 | noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit, measured before the hand-off and the kept schedule and not repeated since | `test-top-noise` |
 | the same, short run in CI | at most 45% | 46.6%, 39.6% and 40.0% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
 | the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 53.2%, 42.5% and 41.6% (seed 1), 50.3%, 44.3% and 43.3% (seed 2), 40 frames each, against a full decode of 412 cycles | `test-engine` (noise) |
-| noise-only mean decode time, model, levels 4, 8 and 16 | at most 45% | 40.1%, 35.7% and 35.6%, counted in list steps | `model-noise MODEL_NOISE_FRAMES=20000` |
-| BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.158 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
+| noise-only mean decode time, model, levels 4, 8 and 16, default threshold (0x5500 at level 4, 0x5600 at 8 and 16) | at most 45% | 37.6%, 35.7% and 35.6%, counted in list steps, no false alarm in 20,000 frames per level | `model-noise MODEL_NOISE_FRAMES=20000` |
+| BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.195 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
 | encode N=1,024 single block, last payload beat to last coded bit | at most 600 cycles | 283 cycles with gal_cons, 315 with a stand-in that answers after 80 cycles | `test-enc` |
 | the same at the top level, E from 1,024 to 8,192, no memory latency | at most 600 cycles | 89 to 282 cycles | `test-top` (encode_latency) |
@@ -340,8 +340,8 @@ and `dv/formal/known_failures.txt`.
   (`test-top-noise`) gave 54.8%, 50.4% and 46.4% before the hand-off and the
   kept schedule, and has not been repeated since. A single job pays the
   front end that a search hides.
-- The error-rate gap with the default threshold is 0.203 dB and 0.213 dB at
-  levels 8 and 16, within 0.05 dB of the 0.25 dB limit.
+- The error-rate gap with the default threshold is 0.195 dB, 0.203 dB and
+  0.213 dB at levels 4, 8 and 16, within 0.06 dB of the 0.25 dB limit.
 - A clean frame decoded under an RNTI close in value to the sent one (within
   1 to 101) hits in 5 of 3,000 model trials, always with absolute metric 127.
   The abandonment rule does not reject these hits. A per-hit reliability
