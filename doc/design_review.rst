@@ -44,8 +44,10 @@ that covers the finding, or says plainly that none exists yet.
        and 53.2% over two seeds of 40 frames), and at E = 864 and 1,728 it
        is met in both seeds. ``make test-top-noise`` and ``make test-top``
        (noise_time) measure the share on the RTL from LLRs resident to the
-       verdict at E = 432, 864 and 1,728 with the default threshold, and
-       fail (a listed known issue).
+       verdict at E = 432, 864 and 1,728 with the default threshold. The
+       200 frames per level of ``make test-top-noise`` meet the target, and
+       the 24 of ``make test-top`` miss it at E = 1,728 (a listed known
+       issue).
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform
@@ -163,7 +165,9 @@ that covers the finding, or says plainly that none exists yet.
        threshold times the reliability of that path's own decisions (its
        node LLR magnitudes weighted by each node's frozen share), scaled by
        the share of decided positions. Metric and reliability both grow with
-       the LLR magnitudes, so one threshold serves every level.
+       the LLR magnitudes, so one threshold serves every level. Punctured
+       and shortened codes take a second threshold from bits 31:16 of the
+       field, because at the same value they end noise-only decodes later.
      - ``make model-bler`` at levels 4, 8 and 16 with the default threshold,
        counting missed detections, and ``make model-noise`` at the same
        levels. ``make test-top`` (noise_time) measures the RTL at E = 432,

@@ -171,10 +171,11 @@ figures). A run on an idle two-core machine has not been made.
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,104 hits, 896 misses, 34,834 checks), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
 | blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,321 cycles with memory latency 1, 14,246 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 7,756 and 8,645. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
-| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 46.3%, 44.3% and 44.9% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (46.6%, 44.8% and 46.2% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end in 30 of 187 noise gaps at level 16 (389 cycles in all) and never at levels 4 and 8 | `test-top-search-noise` |
-| the same, short run in CI | at most 45% | 45.6% and 45.2% at levels 4 and 16 (fail), level 8 under 45%, over 16 hypotheses per level | `test-top` (search_noise_time) |
-| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 54.8%, 50.4% and 46.4% at E = 432, 864 and 1,728 over 200 noise frames per level (58.5%, 57.0% and 58.6% by completion-record cycles), no false hit, measured before the hand-off and the kept schedule and not repeated since | `test-top-noise` |
-| the same, short run in CI | at most 45% | 46.6%, 39.6% and 40.0% at E = 432, 864 and 1,728 over 24 frames | `test-top` (noise_time) |
+| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 45.2%, 44.1% and 44.3% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (45.5%, 44.7% and 45.7% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end in 37 of 187 noise gaps at level 16 (186 cycles in all) and never at levels 4 and 8 | `test-top-search-noise` |
+| cycles in which the engine waits for a schedule in that search (idle, next hypothesis filled, its schedule not built) | none at levels 4, 8 and 16 | 70, 42 and 0 cycles, each time before the first hypothesis of the level's first noise job, when no decode runs. No later hypothesis waits | `test-top-search-noise` |
+| the same, short run in CI | at most 45%, no schedule wait | 44.9%, 47.1% and 46.9% at levels 4, 8 and 16 over 16 hypotheses per level (fail at 8 and 16), and the same schedule waits (70, 42 and 0 cycles) | `test-top` (search_noise_time) |
+| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 39.4%, 41.4% and 41.4% at E = 432, 864 and 1,728 over 200 noise frames per level (45.3%, 49.9% and 55.0% by completion-record cycles), no false hit | `test-top-noise` |
+| the same, short run in CI | at most 45% | 39.5%, 40.1% and 47.2% at E = 432, 864 and 1,728 over 24 frames (fail at 1,728) | `test-top` (noise_time) |
 | the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 53.2%, 42.5% and 41.6% (seed 1), 50.3%, 44.3% and 43.3% (seed 2), 40 frames each, against a full decode of 412 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16, default threshold (0x5500 at level 4, 0x5600 at 8 and 16) | at most 45% | 37.6%, 35.7% and 35.6%, counted in list steps, no false alarm in 20,000 frames per level | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.195 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
@@ -320,26 +321,28 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
 - `top.search_noise_time` fails. In a blind search at the default
-  threshold, noise-only hypotheses take 46.3% of a DCI hypothesis's engine
-  period at aggregation level 4, and 44.3% and 44.9% at levels 8 and 16,
-  over 200 of each per level (`test-top-search-noise`), against 45%. Before
-  the engine took the next hypothesis at a decode's end, kept built
-  schedules and shortened its stop path, the same measure gave 47.5%, 44.7%
-  and 44.6%. The short CI run (16 per level) gives 45.6% and 45.2% at levels
-  4 and 16. The model's figures (40.1%, 35.7%, 35.6%) count list steps, while
-  the RTL also spends about 10 cycles between nodes and 14 from a start to
-  the first candidates, which a stopped decode pays in full. A more
-  aggressive abandonment rule within the error-rate margin (level 4 is at
-  0.158 dB) has not been tried. The engine waits for the front end in 30 of
-  187 noise gaps at level 16, and no test asserts that it never waits for a
-  schedule, although gal_srch counts such cycles
-  (`front_sched_wait_count`).
+  threshold (0x5500 at aggregation level 4, 0x5600 at levels 8 and 16),
+  noise-only hypotheses take 45.2% of a DCI hypothesis's engine period at
+  level 4, and 44.1% and 44.3% at levels 8 and 16, over 200 of each per
+  level (`test-top-search-noise`), against 45%. Before the second threshold
+  and the earlier gather of the next hypothesis, the same measure gave
+  46.3%, 44.3% and 44.9%. The short CI run (16 per
+  level) gives 44.9%, 47.1% and 46.9%. The model's figures (37.6%, 35.7%,
+  35.6%) count list steps, while the RTL also spends about 10 cycles between
+  nodes and 14 from a start to the first candidates, which a stopped decode
+  pays in full. The test also fails on schedule waits. The engine waits 70
+  cycles for a schedule at level 4 and 42 at level 8, in both runs, each
+  time before the first hypothesis of the level's first noise job, when no
+  decode runs and the first build of the new code takes longer than the
+  gather. No later hypothesis waits for its schedule. The engine waits for
+  the front end in 37 of 187 noise gaps at level 16 (186 cycles).
 - `top.noise_time` fails. Single DECODE jobs, timed from LLRs resident to
-  the verdict, take 46.6%, 39.6% and 40.0% of a full decode at E = 432, 864
-  and 1,728 over 24 frames (`test-top`). The 200-frame run
-  (`test-top-noise`) gave 54.8%, 50.4% and 46.4% before the hand-off and the
-  kept schedule, and has not been repeated since. A single job pays the
-  front end that a search hides.
+  the verdict, take 39.5%, 40.1% and 47.2% of a full decode at E = 432, 864
+  and 1,728 over 24 frames (`test-top`), so the short run misses at 1,728.
+  The 200-frame run (`test-top-noise`) gives 39.4%, 41.4% and 41.4% and
+  passes. By completion-record cycles it gives 45.3%, 49.9% and 55.0%,
+  because a single job pays the descriptor fetch, the gather and the
+  completion write that a search hides.
 - The error-rate gap with the default threshold is 0.195 dB, 0.203 dB and
   0.213 dB at levels 4, 8 and 16, within 0.06 dB of the 0.25 dB limit.
 - A clean frame decoded under an RNTI close in value to the sent one (within
