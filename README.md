@@ -62,13 +62,16 @@ header for software is `sw/gal_regs.h`.
   or the metric abandonment rule holds. The engine never waits for gal_crc
   except for room in its 8-entry report queue. The rule compares the best
   unflagged path's absolute metric with the reliability of its frozen
-  decisions, the descriptor's threshold sets it (zero disables it), and the
-  default for software is 0x5600 (`GAL_ABANDON_DEFAULT` in `sw/gal_regs.h`).
+  decisions. The descriptor's threshold field sets it, with a second value
+  for punctured and shortened codes (zero disables it), and the default for
+  software is 0x55005600 (`GAL_ABANDON_DEFAULT` in `sw/gal_regs.h`).
 - The front end of the next hypothesis (gather, recovery, construction)
   overlaps the running decode through two buffer pairs that carry the whole
   hypothesis context. The engine takes the next hypothesis 1 cycle after a
-  decode's end while gal_crc sends the previous verdict, and a hypothesis of
-  the code that its buffer already holds keeps the built schedule.
+  decode's end while gal_crc sends the previous verdict, a pair takes the
+  gather of its next hypothesis from its decode's end rather than from the
+  verdict, and a hypothesis of the code that its buffer already holds keeps
+  the built schedule.
 - SEARCH jobs: candidate list fetch and check, duplicate merging, both
   payload sizes back to back, the better of two passing sizes, nested
   duplicate hits dropped, hits in candidate order.
@@ -170,7 +173,7 @@ figures). A run on an idle two-core machine has not been made.
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,104 hits, 896 misses, 34,834 checks), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
-| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,321 cycles with memory latency 1, 14,246 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 7,756 and 8,645. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
+| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 14,321 cycles with memory latency 1, 14,246 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold (0x55005600): 7,683 and 7,982. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
 | noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 45.2%, 44.1% and 44.3% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (45.5%, 44.7% and 45.7% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end in 37 of 187 noise gaps at level 16 (186 cycles in all) and never at levels 4 and 8 | `test-top-search-noise` |
 | cycles in which the engine waits for a schedule in that search (idle, next hypothesis filled, its schedule not built) | none at levels 4, 8 and 16 | 70, 42 and 0 cycles, each time before the first hypothesis of the level's first noise job, when no decode runs. No later hypothesis waits | `test-top-search-noise` |
 | the same, short run in CI | at most 45%, no schedule wait | 44.9%, 47.1% and 46.9% at levels 4, 8 and 16 over 16 hypotheses per level (fail at 8 and 16), and the same schedule waits (70, 42 and 0 cycles) | `test-top` (search_noise_time) |
@@ -324,18 +327,20 @@ and `dv/formal/known_failures.txt`.
   threshold (0x5500 at aggregation level 4, 0x5600 at levels 8 and 16),
   noise-only hypotheses take 45.2% of a DCI hypothesis's engine period at
   level 4, and 44.1% and 44.3% at levels 8 and 16, over 200 of each per
-  level (`test-top-search-noise`), against 45%. Before the second threshold
-  and the earlier gather of the next hypothesis, the same measure gave
-  46.3%, 44.3% and 44.9%. The short CI run (16 per
-  level) gives 44.9%, 47.1% and 46.9%. The model's figures (37.6%, 35.7%,
-  35.6%) count list steps, while the RTL also spends about 10 cycles between
-  nodes and 14 from a start to the first candidates, which a stopped decode
-  pays in full. The test also fails on schedule waits. The engine waits 70
-  cycles for a schedule at level 4 and 42 at level 8, in both runs, each
-  time before the first hypothesis of the level's first noise job, when no
-  decode runs and the first build of the new code takes longer than the
-  gather. No later hypothesis waits for its schedule. The engine waits for
-  the front end in 37 of 187 noise gaps at level 16 (186 cycles).
+  level (`test-top-search-noise`), against 45%. The same RTL with 0x5600 at
+  every level gave 46.3%, 44.3% and 46.1%. The short CI run (16 per level)
+  gives 44.9%, 47.1% and 46.9%. The model's figures (37.6%, 35.7%, 35.6%)
+  count list steps, while the RTL also spends about 10 cycles between nodes
+  and 14 from a start to the first candidates, which a stopped decode pays
+  in full. The testbench draws the noise of a level after random draws that
+  depend on the design's timing and on the threshold, so runs that differ in
+  either also differ in their noise. The test also fails on schedule waits.
+  The engine waits 70 cycles for a schedule at level 4 and 42 at level 8, in
+  both runs, each time before the first hypothesis of the level's first
+  noise job, when no decode runs and the first build of the new code takes
+  longer than the gather. No later hypothesis waits for its schedule. The
+  engine waits for the front end in 37 of 187 noise gaps at level 16 (186
+  cycles).
 - `top.noise_time` fails. Single DECODE jobs, timed from LLRs resident to
   the verdict, take 39.5%, 40.1% and 47.2% of a full decode at E = 432, 864
   and 1,728 over 24 frames (`test-top`), so the short run misses at 1,728.
@@ -395,12 +400,12 @@ and `dv/formal/known_failures.txt`.
   in part: gal_crc at `list2` and gal_rrec at `n256` were cut off before
   their reruns ended, and the engine, gal_cons and gal_enc tests at their
   builds have not run.
-- Proofs: the gal_sort slot and selection checks are proved only on a small
-  instance of its core (L = 2, 8 candidates). At L = 4 with 16 candidates
-  (`formal_sort_slots_l4`, `formal_sort_selection_l4`) they are not decided
-  in their 120 s bounds, and at the package sizes they are not proved at
-  all (`dv/formal/README.md`). The same properties are checked in
-  simulation by gal_sort_chk. The gal_dma_rd release and data proofs are
+- Proofs: the gal_sort slot and selection checks are proved only on two
+  small instances of its core, L = 2 with 8 candidates and L = 4 with 16
+  candidates and 4-bit metrics. At L = 4 they rest on a chain of lemma tasks
+  whose lemmas gal_sort_chk does not assert, and at the package sizes they
+  are not proved at all (`dv/formal/README.md`). The same properties are
+  checked in simulation by gal_sort_chk. The gal_dma_rd release and data proofs are
   bounded at depth 10, which reaches a full read buffer but not eight reads
   open at once.
 - Coverage: lines and branch arms that no test reaches are listed in
