@@ -474,9 +474,12 @@ module gal_tree_exec
 
         EXEC_DRAIN: begin
           tree_node_flush <= 1'b1;
+          if (srch_eng_abort) begin
+            aborted_q <= 1'b1;
+          end
           if (drain_empty) begin
             tree_crc_end_valid <= 1'b1;
-            tree_crc_end_aborted <= aborted_q;
+            tree_crc_end_aborted <= aborted_q || srch_eng_abort;
             tree_node_flush <= 1'b0;
             exec_decode_done <= 1'b1;
             state_q <= EXEC_IDLE;
