@@ -353,8 +353,9 @@
         note({"  engine waits for a schedule, dci: ", sched_text(full)});
         expect_equal($sformatf("al %0d: hypotheses started without a filled and a built handshake",
                                levels[k]), noise.handoffs_missing + full.handoffs_missing, 0);
-        expect_equal($sformatf("al %0d: cycles the engine waits for a schedule in the noise search",
-                               levels[k]), noise.sched_wait, 64'(0));
+        // a job's first hypothesis has no decode ahead of it to hide its build behind
+        expect_equal($sformatf("al %0d: cycles the engine waits for a schedule behind a decode",
+                               levels[k]), noise.sched_wait - noise.sched_wait_first, 64'(0));
         note($sformatf("  model: %0d of %0d noise hypotheses ended by flags, %0d abandoned, mean %0.1f%% of positions decided",
                        noise.flagged, noise.hyps, noise.abandoned,
                        100.0 * noise.decided_sum / real'(noise.hyps)));
