@@ -173,9 +173,11 @@ unit_netlist = $(abspath $(BUILD)/synth/$(1))/results/asap7/$(1)/base/1_2_yosys.
 unit_sources = rtl/gal_pkg.sv $(shell syn/files.sh rtl/common/common.f) \
   $(shell syn/files.sh rtl/$(patsubst gal_%,%,$(1))/$(patsubst gal_%,%,$(1)).f)
 
+# a kept unit without a netlist stops the run rather than synthesizing into a build that may
+# belong to another tree
 define unit_synth_rule
 $(call unit_netlist,$(1)): $(if $(filter $(1),$(SYNTH_KEEP)),,$(call unit_sources,$(1)))
-	$$(MAKE) --no-print-directory synth SYNTH_TOP=$(1)
+	$(if $(filter $(1),$(SYNTH_KEEP)),@echo "no netlist of $(1) to keep: $$@"; exit 1,$$(MAKE) --no-print-directory synth SYNTH_TOP=$(1))
 endef
 $(foreach unit,$(SYNTH_UNITS),$(eval $(call unit_synth_rule,$(unit))))
 

@@ -76,12 +76,19 @@ def unit_figures(work):
     return int(worst[0][1]), parts
 
 
-def rtl_state(work, netlist, sources):
+def rtl_state(work, sources):
+    """The RTL commit of a netlist, and the sources that differ from it in this tree."""
     commit_file = work / "rtl_commit"
-    commit = commit_file.read_text().strip() if commit_file.is_file() else "unrecorded"
-    stamp = netlist.stat().st_mtime
-    newer = [source for source in sources if Path(source).stat().st_mtime > stamp]
-    return commit, newer
+    if not commit_file.is_file():
+        return "unrecorded", None
+    commit = commit_file.read_text().strip()
+    if not commit or commit.endswith("with uncommitted changes"):
+        return commit or "unrecorded", None
+    result = subprocess.run(["git", "diff", "--name-only", commit, "--", *sources],
+                            capture_output=True, text=True)
+    if result.returncode:
+        raise ReportError(f"git diff against {commit} failed: {result.stderr.strip()}")
+    return commit, result.stdout.split()
 
 
 def unit_sources(unit):
@@ -139,12 +146,14 @@ def main():
         for unit in args.units:
             work = args.build / "synth" / unit
             netlist = work / "results/asap7" / unit / "base/1_2_yosys.v"
-            units[unit] = unit_figures(work) + rtl_state(work, netlist, unit_sources(unit))
+            if not netlist.is_file():
+                raise ReportError(f"missing {netlist}")
+            units[unit] = unit_figures(work) + rtl_state(work, unit_sources(unit))
         shell_work = args.build / "synth-top" / "gal_top"
         shell = shell_work / "gal_top.v"
         shell_cells = len(CELL_LINE.findall(shell.read_text()))
-        shell_state = rtl_state(shell_work, shell, ["rtl/top/gal_top.sv",
-                                                    "rtl/common/gal_rst_sync.sv", "rtl/gal_pkg.sv"])
+        shell_state = rtl_state(shell_work, ["rtl/top/gal_top.sv", "rtl/common/gal_rst_sync.sv",
+                                             "rtl/gal_pkg.sv"])
         total_cells = shell_cells + sum(sum(part[1] for part in units[unit][1]) for unit in units)
         if total_cells != figures["leaves"]:
             raise ReportError(f"OpenSTA linked {figures['leaves']} leaf cells, the unit reports "
@@ -180,8 +189,13 @@ def main():
         print(f"{match[1]:>6}  {match[2]} -> {match[4]}  {match[3]} -> {match[5]}")
 
     print("\nnetlists")
-    for unit, (_, _, commit, newer) in list(units.items()) + [("gal_top", (0, 0) + shell_state)]:
-        note = f", older than {len(newer)} of its sources" if newer else ""
+    for unit, (_, _, commit, changed) in list(units.items()) + [("gal_top", (0, 0) + shell_state)]:
+        if changed is None:
+            note = ", sources in this tree not compared"
+        elif changed:
+            note = f", {len(changed)} of its sources differ in this tree ({' '.join(changed)})"
+        else:
+            note = ", as in this tree"
         print(f"{unit:<10} RTL of {commit}{note}")
     print(f"\nsta {int(peak[-1][1]) / 2**20:.1f} GB, {float(peak[-1][2]):.0f} s")
 

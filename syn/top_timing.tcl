@@ -38,7 +38,7 @@ proc path_line { path } {
 puts "worst setup slack (ps)"
 report_worst_slack -max -digits 0
 report_tns -digits 0
-puts [format "leaf cells %d" [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]]
+puts [format "leaf cells %d" [sta::network_leaf_instance_count]]
 
 # worst path into and out of every unit, through its boundary pins
 puts "\nunit boundaries"
