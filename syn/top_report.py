@@ -10,14 +10,13 @@ from pathlib import Path
 WORST = re.compile(r"worst slack max (-?\d+)$")
 TNS = re.compile(r"tns max (-?\d+)$")
 LEAVES = re.compile(r"leaf cells (\d+)$")
-BOUNDARY = re.compile(r"boundary (\S+) (input|output) (?:(-?\d+) (\S+) (\S+) (\S+) (\S+)|none)$")
+PART = re.compile(r"part (\S+) (\S+) (\d+) (\d+)$")
 PATH = re.compile(r"path (-?\d+) (\S+) (\S+) (\S+) (\S+)$")
 PEAK = re.compile(r"sta peak (\d+) KB, (\d+\.\d+) s$")
-SECTIONS = ("worst setup slack (ps)", "unit boundaries", "worst paths", "worst path",
-            "end of report")
+SECTIONS = ("worst setup slack (ps)", "unit parts", "paths between units", "worst paths",
+            "worst path", "end of report")
 PART_ROW = re.compile(r"(\S+)\s+(-?\d+|none)\s+(\d+)\s+(\d+)$")
 OUTPUT_ROW = re.compile(r"\(outputs\)\s+(-?\d+)$")
-CELL_LINE = re.compile(r"^\s+\w+_ASAP7_75t_R\s", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -49,19 +48,19 @@ def parse_lines(lines, pattern, path, section):
     return parsed
 
 
-def unit_figures(work):
-    """Worst slack, cells, area and parts from the timing report of `make synth`."""
+def unit_alone(work):
+    """Worst slack and cells per part from the timing report of `make synth`, if it has ended."""
     path = work / "timing.txt"
     if not path.is_file():
-        raise ReportError(f"missing {path}")
+        return None
     lines = path.read_text(errors="replace").splitlines()
+    if "worst setup slack per unit (ps)" not in lines:
+        return None
     worst = [WORST.match(line) for line in lines if line.startswith("worst slack max")]
     if not worst or not worst[0]:
         raise ReportError(f"{path}: no worst slack line")
-    if "worst setup slack per unit (ps)" not in lines:
-        raise ReportError(f"{path}: no table of parts")
     start = lines.index("worst setup slack per unit (ps)") + 2
-    parts = []
+    parts = {}
     for line in lines[start:]:
         if not line.strip():
             break
@@ -70,7 +69,7 @@ def unit_figures(work):
         match = PART_ROW.match(line)
         if not match:
             raise ReportError(f"{path}: unparsed line in the table of parts: {line}")
-        parts.append((match[1], int(match[3]), int(match[4])))
+        parts[match[1]] = int(match[3])
     if not parts:
         raise ReportError(f"{path}: empty table of parts")
     return int(worst[0][1]), parts
@@ -130,11 +129,22 @@ def main():
         if set(figures) != {"worst", "tns", "leaves"}:
             raise ReportError(f"{args.timing}: worst slack, tns or leaf count missing")
 
-        boundaries = parse_lines(sections["unit boundaries"], BOUNDARY, args.timing,
-                                 "unit boundaries")
-        instances = {f"u_{unit.removeprefix('gal_')}" for unit in args.units}
-        if {match[1] for match in boundaries} != instances:
-            raise ReportError(f"{args.timing}: the unit instances are not {sorted(instances)}")
+        instances = {f"u_{unit.removeprefix('gal_')}": unit for unit in args.units}
+        parts = {}
+        for match in parse_lines(sections["unit parts"], PART, args.timing, "unit parts"):
+            parts.setdefault(match[1], {})[match[2]] = (int(match[3]), int(match[4]))
+        if set(parts) != set(instances) | {"(top)"}:
+            raise ReportError(f"{args.timing}: the units with cells are not "
+                              f"{sorted(instances)} and gal_top's own")
+        linked = sum(count for unit in parts.values() for count, _ in unit.values())
+        if linked != figures["leaves"]:
+            raise ReportError(f"{args.timing}: the parts hold {linked} cells, the design "
+                              f"{figures['leaves']}")
+
+        crossing = parse_lines(sections["paths between units"], PATH, args.timing,
+                               "paths between units")
+        if not crossing:
+            raise ReportError(f"{args.timing}: no paths between units")
         paths = parse_lines(sections["worst paths"], PATH, args.timing, "worst paths")
         if not paths:
             raise ReportError(f"{args.timing}: no paths")
@@ -142,22 +152,24 @@ def main():
                    for line in sections["worst path"]):
             raise ReportError(f"{args.timing}: the worst path has no slack line")
 
-        units = {}
-        for unit in args.units:
+        # a unit's own run is compared with the cells linked here, and a unit whose run has
+        # not ended is printed as not timed alone
+        alone = {}
+        states = {}
+        for instance, unit in instances.items():
             work = args.build / "synth" / unit
-            netlist = work / "results/asap7" / unit / "base/1_2_yosys.v"
-            if not netlist.is_file():
-                raise ReportError(f"missing {netlist}")
-            units[unit] = unit_figures(work) + rtl_state(work, unit_sources(unit))
+            figures_alone = unit_alone(work)
+            if figures_alone is not None:
+                counts = {part: count for part, (count, _) in parts[instance].items()}
+                if figures_alone[1] != counts:
+                    raise ReportError(f"{unit}: the cells of its own run differ from those "
+                                      "linked")
+                alone[unit] = figures_alone[0]
+            states[unit] = rtl_state(work, unit_sources(unit))
         shell_work = args.build / "synth-top" / "gal_top"
-        shell = shell_work / "gal_top.v"
-        shell_cells = len(CELL_LINE.findall(shell.read_text()))
-        shell_state = rtl_state(shell_work, ["rtl/top/gal_top.sv", "rtl/common/gal_rst_sync.sv",
-                                             "rtl/gal_pkg.sv"])
-        total_cells = shell_cells + sum(sum(part[1] for part in units[unit][1]) for unit in units)
-        if total_cells != figures["leaves"]:
-            raise ReportError(f"OpenSTA linked {figures['leaves']} leaf cells, the unit reports "
-                              f"and gal_top's netlist hold {total_cells}")
+        states["gal_top"] = rtl_state(shell_work, ["rtl/top/gal_top.sv",
+                                                   "rtl/common/gal_rst_sync.sv",
+                                                   "rtl/gal_pkg.sv"])
     except (ReportError, OSError) as error:
         print(f"TEST synth_top FAIL ({error})")
         return 1
@@ -167,29 +179,30 @@ def main():
     print(f"\n{'unit':<10} {'alone':>6} {'cells':>10} {'area um2':>9}  two largest parts "
           "(cells, um2)")
     total_area = 0
-    for unit, (worst, parts, _, _) in units.items():
-        cells = sum(part[1] for part in parts)
-        area = sum(part[2] for part in parts)
+    for instance, unit in instances.items():
+        cells = sum(count for count, _ in parts[instance].values())
+        area = sum(part_area for _, part_area in parts[instance].values())
         total_area += area
-        largest = sorted(parts, key=lambda part: part[2], reverse=True)[:2]
-        named = ", ".join(f"{name} {count:,} {part_area:,}" for name, count, part_area in largest)
-        print(f"{unit:<10} {worst:>6} {cells:>10,} {area:>9,}  {named}")
-    print(f"{'gal_top':<10} {'':>6} {shell_cells:>10,}")
-    print(f"{'total':<10} {'':>6} {total_cells:>10,} {total_area:>9,}")
+        largest = sorted(parts[instance].items(), key=lambda item: item[1][1], reverse=True)[:2]
+        named = ", ".join(f"{name} {count:,} {part_area:,}"
+                          for name, (count, part_area) in largest)
+        slack = str(alone[unit]) if unit in alone else "-"
+        print(f"{unit:<10} {slack:>6} {cells:>10,} {area:>9,}  {named}")
+    shell_cells, shell_area = parts["(top)"]["(top)"]
+    total_area += shell_area
+    print(f"{'gal_top':<10} {'':>6} {shell_cells:>10,} {shell_area:>9,}")
+    print(f"{'total':<10} {'':>6} {figures['leaves']:>10,} {total_area:>9,}")
+    untimed = [unit for unit in instances.values() if unit not in alone]
+    if untimed:
+        print(f"not timed alone (no finished report of make synth): {' '.join(untimed)}")
 
-    print("\nworst path through each unit's inputs and outputs (ps)")
-    for match in boundaries:
-        if match[3] is None:
-            print(f"{match[1]:<7} {match[2]:<7} none")
-        else:
-            print(f"{match[1]:<7} {match[2]:<7} {match[3]:>6}  {match[5]} -> {match[7]}")
-
-    print("\nworst paths (ps)")
-    for match in paths:
-        print(f"{match[1]:>6}  {match[2]} -> {match[4]}  {match[3]} -> {match[5]}")
+    for title, listed in (("worst paths between units", crossing), ("worst paths", paths)):
+        print(f"\n{title} (ps)")
+        for match in listed:
+            print(f"{match[1]:>6}  {match[2]} -> {match[4]}  {match[3]} -> {match[5]}")
 
     print("\nnetlists")
-    for unit, (_, _, commit, changed) in list(units.items()) + [("gal_top", (0, 0) + shell_state)]:
+    for unit, (commit, changed) in states.items():
         if changed is None:
             note = ", sources in this tree not compared"
         elif changed:

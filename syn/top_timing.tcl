@@ -40,19 +40,44 @@ report_worst_slack -max -digits 0
 report_tns -digits 0
 puts [format "leaf cells %d" [sta::network_leaf_instance_count]]
 
-# worst path into and out of every unit, through its boundary pins
-puts "\nunit boundaries"
+# cells and area of every unit and of the instances one level below it, so that a unit whose
+# own timing run has not finished is still counted
+puts "\nunit parts"
+foreach leaf [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
+  set levels [split [get_full_name $leaf] /]
+  set unit [expr { [llength $levels] > 1 ? [lindex $levels 0] : "(top)" }]
+  set part [expr { [llength $levels] > 2 ? [lindex $levels 1] : "(top)" }]
+  set cell [get_property $leaf ref_name]
+  if { ![info exists cell_area($cell)] } {
+    set liberty_cell [get_property $leaf liberty_cell]
+    set cell_area($cell) [expr { $liberty_cell eq "NULL" ? 0.0 : [get_property $liberty_cell area] }]
+  }
+  if { ![info exists part_cells($unit,$part)] } {
+    set part_cells($unit,$part) 0
+    set part_area($unit,$part) 0.0
+  }
+  incr part_cells($unit,$part)
+  set part_area($unit,$part) [expr { $part_area($unit,$part) + $cell_area($cell) }]
+}
+foreach key [lsort [array names part_cells]] {
+  lassign [split $key ,] unit part
+  puts [format "part %s %s %d %.0f" $unit $part $part_cells($key) $part_area($key)]
+}
+
+# the worst paths that cross a unit boundary, found in one search through every unit pin,
+# because a search per unit takes about a minute at full size
+puts "\npaths between units"
+set boundary_pins {}
 foreach unit [get_cells -filter "is_hierarchical == 1" *] {
-  set name [get_full_name $unit]
-  foreach direction {input output} {
-    set pins [get_pins -filter "direction == $direction" $name/*]
-    set paths [find_timing_paths -through $pins -group_path_count 1 -sort_by_slack]
-    if { [llength $paths] } {
-      puts "boundary $name $direction [path_line [lindex $paths 0]]"
-    } else {
-      puts "boundary $name $direction none"
+  foreach pin [get_pins [get_full_name $unit]/*] {
+    if { [get_full_name $pin] ne "[get_full_name $unit]/clk" } {
+      lappend boundary_pins $pin
     }
   }
+}
+foreach path [find_timing_paths -through $boundary_pins -group_path_count 20 \
+                -endpoint_path_count 1 -sort_by_slack] {
+  puts "path [path_line $path]"
 }
 
 puts "\nworst paths"
