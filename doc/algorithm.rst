@@ -1088,11 +1088,23 @@ is never accepted for the pair of that verdict. An abort, a bus error or a
 reset still releases every pair of a job before its completion, because
 every started decode returns exactly one verdict.
 
+The engine does not read a pair's LLR buffer after it has sent the decode's
+end event, while gal_crc reads the pair's context and interleaver table up
+to the verdict. gal_srch therefore issues the gather and fill of the next
+hypothesis into a pair once that pair's end event has arrived, and holds the
+pair's build request until the verdict. At the verdict the pair passes to
+the new hypothesis without being released, and gal_srch keeps the finished
+hypothesis apart so that the verdict is matched to it. One pair at a time is
+refilled ahead of its verdict. When the verdict arrives in the cycle of the
+refill itself, the build goes out with the gather and fill.
+
 The bound checkers check these rules. ``gal_srch_chk`` checks that a start
 is accepted only while no decode runs, with at most one verdict due and
 never on the pair of that verdict, that verdicts come in start order and
 after their decode's end event, that a pair is free only when neither the
-engine nor gal_crc holds it, and that every verdict releases a held pair.
+engine nor gal_crc holds it, that every verdict releases a held pair, that a
+fill never goes to the pair of a running or offered decode, and that a build
+never goes to a pair whose verdict is due.
 ``gal_tree_chk`` checks that a start reads the context of its own
 hypothesis, and ``gal_crc_chk`` that gal_crc's start and its verdict do
 too.
@@ -1103,10 +1115,7 @@ keeps them and the node count, writes the rest of the context (tag, RNTIs,
 list size and threshold) and is answered 2 cycles after it is taken, where
 a full build of the benchmark code takes 109 cycles (``make test-cons``).
 In a search of one aggregation level and one payload size every hypothesis
-after the first two keeps its buffer's schedule. gal_srch counts the cycles
-in which the engine is free and the next pair has its LLRs but not its
-schedule (``front_sched_wait_count`` of gal_srch_front, a counter for the
-testbenches).
+after the first two keeps its buffer's schedule.
 
 LLR stage memories
 ~~~~~~~~~~~~~~~~~~
