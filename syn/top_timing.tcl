@@ -41,9 +41,12 @@ report_tns -digits 0
 puts [format "leaf cells %d" [sta::network_leaf_instance_count]]
 
 # cells and area of every unit and of the instances one level below it, so that a unit whose
-# own timing run has not finished is still counted
+# own timing run has not finished is still counted. the leaves are walked one at a time,
+# because a list of all of them takes 1.5 GB at full size
 puts "\nunit parts"
-foreach leaf [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
+set leaves [sta::leaf_instance_iterator]
+while { [$leaves has_next] } {
+  set leaf [$leaves next]
   set levels [split [get_full_name $leaf] /]
   set unit [expr { [llength $levels] > 1 ? [lindex $levels 0] : "(top)" }]
   set part [expr { [llength $levels] > 2 ? [lindex $levels 1] : "(top)" }]
@@ -59,6 +62,7 @@ foreach leaf [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
   incr part_cells($unit,$part)
   set part_area($unit,$part) [expr { $part_area($unit,$part) + $cell_area($cell) }]
 }
+$leaves finish
 foreach key [lsort [array names part_cells]] {
   lassign [split $key ,] unit part
   puts [format "part %s %s %d %.0f" $unit $part $part_cells($key) $part_area($key)]
