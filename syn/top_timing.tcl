@@ -68,8 +68,8 @@ foreach key [lsort [array names part_cells]] {
   puts [format "part %s %s %d %.0f" $unit $part $part_cells($key) $part_area($key)]
 }
 
-# the worst paths that cross a unit boundary, found in one search through every unit pin,
-# because a search per unit takes about a minute at full size
+# the worst paths that cross a unit boundary, in one search through every unit pin rather
+# than one for each side of each unit
 puts "\npaths between units"
 set boundary_pins {}
 foreach unit [get_cells -filter "is_hierarchical == 1" *] {
