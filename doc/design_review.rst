@@ -143,12 +143,11 @@ that covers the finding, or says plainly that none exists yet.
      - medium
      - make synth times the full design, make pnr runs unit by unit, with
        reduced sizes past 40,000 cells and gal_sort at full size.
-     - Not run to completion. ``make synth-top`` times the whole design
-       from the units' own netlists and gal_top's, but gal_tree's synthesis
-       did not finish on the shared machine, so there is no whole-design
-       slack. Every other unit is synthesized alone with ``make synth
-       SYNTH_TOP=<module>`` with positive setup slack, gal_srch, gal_cons
-       and gal_crc before their last changes. ``make pnr UNIT=gal_dma`` is
+     - Timed before placement. ``make synth-top`` times the whole design
+       (1,801,689 cells) from the units' own netlists and gal_top's, all of
+       the current RTL, at +31 ps worst setup slack with no negative slack.
+       Every unit synthesized alone with ``make synth SYNTH_TOP=<module>``
+       has positive setup slack, gal_node the least. ``make pnr UNIT=gal_dma`` is
        routed clean. ``make pnr UNIT=gal_sort`` was stopped in its first
        detailed-routing pass twice (9.4 GB at 20%, then 8.3 GB at 50%), and
        ``make pnr UNIT=gal_srch`` twice in detailed routing. The layout

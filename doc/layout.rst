@@ -138,22 +138,22 @@ cell count of the synthesis report (``synth_stat.txt``).
      - estimate, the run was stopped before its report
    * - gal_cons
      - ``enc-n256``
-     - 65,090
+     - 66,202
      - about 43,000, estimated
      - estimate
    * - gal_tree
      - ``list2-n128``
-     - 758,091
+     - 764,650
      - 38,028
      - ``make synth SYNTH_TOP=gal_tree LAYOUT_BUILD=list2-n128``
    * - gal_node
      - ``list2-n128``
-     - 575,969
+     - 577,025
      - about 35,000, estimated
      - estimate
    * - gal_crc
      - ``list2``
-     - 97,190
+     - 98,820
      - 58,008
      - ``make synth SYNTH_TOP=gal_crc LAYOUT_BUILD=list2``
    * - gal_enc

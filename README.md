@@ -198,63 +198,71 @@ two largest parts are the instances one level below the unit.
 `make synth-top` signs off the whole design from these netlists. It runs
 `make synth` for every unit whose netlist is missing or older than its
 sources, one unit at a time, and synthesizes gal_top's own cells (the reset
-synchronizer) with the ten units as black boxes. OpenSTA then reads all
-eleven netlists with the slow-corner libraries and the macro libraries, links
-them at gal_top and applies `syn/constraint.sdc` at gal_top's ports, so a path
-between two units is timed register to register. `syn/top_report.py` prints
-the worst setup slack, the worst path into and out of every unit, the 20
-worst endpoints with the units they start and end in, the cells and area of
-every unit from its own run, and the RTL commit of every netlist. It exits
+synchronizer) with the ten units as black boxes. A unit named in
+`SYNTH_KEEP` is timed from the netlist it has, and the target stops if that
+netlist is missing. OpenSTA then reads all eleven netlists with the
+slow-corner libraries and the macro libraries, links them at gal_top and
+applies `syn/constraint.sdc` at gal_top's ports, so a path between two units
+is timed register to register. `syn/top_report.py` prints the worst setup
+slack, the cells and area of every unit and of its parts as linked, the 20
+worst endpoints of paths that cross a unit boundary (one search through all
+unit pins rather than one for each side of each unit, to keep the run short), the
+20 worst endpoints of the design, and the RTL commit of every netlist with
+the sources that differ from it in the tree that runs the report. The slack
+of each unit alone is taken from its own `make synth` report, and a unit
+whose report is missing is listed as not timed alone. The script exits
 non-zero on a missing netlist or report section, an unparsed line, a linked
-cell count that differs from the units' reports, or a negative slack. A unit
-named in `SYNTH_KEEP` is timed from the netlist it has, and the report then
-says how many of its sources are newer.
+cell count that differs from the sum of the parts or from a unit's own
+report, or a negative slack.
 
-| unit | worst setup slack alone | worst path | cells | area (um2) | two largest parts | run |
+| unit | worst setup slack alone | worst path | cells | area (um2) | two largest parts | netlist |
 |---|---|---|---|---|---|---|
-| gal_host | +465 ps | write response valid to the 32-bit jobs-done count of gal_host_cpl | 35,167 | 5,249 | gal_host_cpl 7,752 cells (1,116 um2), gal_host_disp of the decoder 4,935 cells (756 um2) | `synth SYNTH_TOP=gal_host`, RTL of a74b32a |
-| gal_dma | +266 ps | gal_dma_rd's held request through its issue arbiter to a beat address of the gather split | 27,848 | 4,245 | gal_dma_rd 18,100 cells (2,955 um2), gal_dma_wr 4,849 cells (655 um2) | `synth SYNTH_TOP=gal_dma`, RTL of c4acb74 |
-| gal_sort | +379 ps | candidate input to the stage-1 beat counts | 36,836 | 4,535 | one module with no parts below it | `synth SYNTH_TOP=gal_sort`, RTL of a74b32a, before gal_sort_core |
-| gal_srch | +312 ps | ring abort input through gal_srch_hit to the job hit count | 29,862 | 4,343 | gal_srch_hit 13,777 cells (2,135 um2), gal_srch_cand 6,539 cells (897 um2) | `synth SYNTH_TOP=gal_srch`, RTL of a74b32a |
-| gal_rrec | +474 ps | root row read address to the first slot register | 67,947 | 9,083 | one module with no parts below it (root buffer flip-flops with their enables, the 16-way read selection) | `synth SYNTH_TOP=gal_rrec`, RTL of 55032ba |
-| gal_cons | +816 ps | registers to the output ports | 65,090 | 10,867 | gal_cons_rank 27,189 cells (3,860 um2), gal_cons_pi 27,113 cells (3,298 um2) | `synth SYNTH_TOP=gal_cons`, RTL of a74b32a |
-| gal_tree | +284 ps | register to register in gal_tree_fg | 758,091 | 86,488 | gal_tree_fg 674,887 cells (77,344 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | earlier run |
-| gal_node | +31 ps | magnitude registers of gal_node_prep through the 32-lane compare, its popcount and the flip-list selection to the lane tables of gal_node_spc | 577,025 | 67,641 | eight gal_node_prep of 3,385 um2, eight gal_node_rep of 2,160 um2 | earlier run of the current gal_node |
-| gal_crc | +302 ps | to a gal_crc_col register | 96,900 | 11,746 | gal_crc_path 41,949 cells (5,029 um2), the report queue 15,915 cells (2,357 um2) | `synth SYNTH_TOP=gal_crc`, RTL of f7c5dbf |
-| gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells (4,155 um2), gal_enc_load 23,184 cells (2,884 um2) | `synth SYNTH_TOP=gal_enc`, RTL of 99c5767 |
+| gal_host | +465 ps | write response valid to the 32-bit jobs-done count of gal_host_cpl | 35,207 | 5,252 | gal_host_cpl 7,752 cells (1,116 um2), gal_host_disp of the decoder 4,935 cells (756 um2) | `synth SYNTH_TOP=gal_host`, RTL of 97c0f8b |
+| gal_dma | +266 ps | gal_dma_rd's held request through its issue arbiter to a beat address of the gather split | 27,848 | 4,245 | gal_dma_rd 18,100 cells (2,955 um2), gal_dma_wr 4,849 cells (655 um2) | `synth SYNTH_TOP=gal_dma`, RTL of 3c67d6e |
+| gal_srch | +282 ps | ring abort input through gal_srch_hit to the job hit count | 31,075 | 4,477 | gal_srch_hit 13,829 cells (2,145 um2), gal_srch_cand 6,723 cells (899 um2) | `synth SYNTH_TOP=gal_srch`, RTL of 627edb6 |
+| gal_rrec | +474 ps | root row read address to the first slot register | 67,947 | 9,083 | one module with no parts below it (root buffer flip-flops with their enables, the 16-way read selection) | `synth SYNTH_TOP=gal_rrec`, RTL of 264b2a6 |
+| gal_cons | +758 ps | read row register of the schedule RAM to the schedule read data port | 66,202 | 10,956 | gal_cons_rank 27,630 cells (3,909 um2), gal_cons_pi 27,130 cells (3,269 um2) | `synth SYNTH_TOP=gal_cons`, RTL of 49e6989 |
+| gal_tree | +290 ps | operation register of gal_tree_fg's first stage to a word of LLR stage memory 6 | 764,650 | 87,246 | gal_tree_fg 681,339 cells (78,093 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | `synth SYNTH_TOP=gal_tree`, RTL of 49e6989 |
+| gal_node | +31 ps | magnitude registers of gal_node_prep through the 32-lane compare, its popcount and the flip-list selection to the lane tables of gal_node_spc | 577,025 | 67,641 | eight gal_node_prep of 28,656 cells (3,385 um2) each, eight gal_node_rep of 17,802 cells (2,160 um2) each | `synth SYNTH_TOP=gal_node`, RTL of 14a356a |
+| gal_sort | +363 ps | candidate input to the stage-1 beat counts | 37,080 | 4,580 | gal_sort_core, which holds every cell | `synth SYNTH_TOP=gal_sort`, RTL of 14a356a |
+| gal_crc | +261 ps | read pointer of the event queue through the event head to a chunk register of gal_crc_col | 98,820 | 11,963 | gal_crc_path 43,521 cells (5,212 um2), the event queue 15,915 cells (2,357 um2) | `synth SYNTH_TOP=gal_crc`, RTL of 49e6989 |
+| gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells (4,155 um2), gal_enc_load 23,184 cells (2,884 um2) | `synth SYNTH_TOP=gal_enc`, RTL of 8a9da34 |
+| gal_top | | | 5 | 1 | the reset synchronizer and its ties | `synth-top`, RTL of 97c0f8b |
+| total | +31 ps (`synth-top`) | the gal_node path above | 1,801,689 | 217,231 | | |
 
-The rows marked as earlier runs come from runs before this tree, and both
-are of the current RTL of their unit. The other eight were synthesized from
-the tree at commit c4acb74, in which gal_dma holds `m_axi_wlast` and its
-write-response errors at 0 while their valid is low, or from its merge with
-the node and sort changes, which leaves their RTL as it was. The RTL column
-names the last commit that changed each unit's sources. gal_sort's logic has
-since moved into gal_sort_core, so its netlist is of the RTL before that
-move. gal_top's own netlist holds 5 cells. gal_srch, gal_cons and gal_crc
-changed after their runs: gal_srch offers the next hypothesis at the
-engine's end event, gal_cons keeps a built schedule, gal_tree sends its end
-event from the last drain cycle, and gal_crc_abandon makes its rule test in
-two cycles with a multiply in the selection cycle. Their rows are of the RTL
-before those changes, and the new paths have not been timed.
+Every netlist is of the RTL of the main branch at 70e3f6e. The RTL column names the
+last commit that changed the unit's sources, and the commits after it change
+only the threshold field of `gal_srch_job_t` in `gal_pkg`, which gal_srch
+alone uses. The netlists of gal_host, gal_srch, gal_tree and gal_node were
+built in one tree and the other six in another, from the same RTL. The
+changed units are timed in these rows: gal_srch with the next hypothesis
+offered at the engine's end event and the early refill of a buffer pair,
+gal_cons with the kept schedule, and gal_crc with the abandonment test of
+gal_crc_abandon (a multiply in the selection cycle, a 4-operand sum and a
+compare that sets the stop pulse). The test is not near the limit. Its products reach
+their registers with +481 ps, the 4-operand sum with +568 ps, and the
+registered stop pulse `crc_tree_stop` with +752 ps, all alone in gal_crc.
 
-`make synth-top` has not completed, so there is no whole-design slack. The
-gal_tree synthesis that it needs ran for almost three hours on a shared
-machine, about 50 minutes of them held stopped while the machine's memory
-was full, and was stopped in ABC's mapping of gal_tree_fg. gal_node was not resynthesized in that time. `syn/top_timing.tcl` was run
-with black boxes allowed at link on the gal_host, gal_dma and gal_sort
-netlists and gal_top's netlist, and linked 99,856 cells in 62 s and 0.5 GB.
-Its worst path (+266 ps) is the gal_dma path above. The worst path between
-two units was +654 ps, from gal_dma's write-response count to gal_host_cpl's
-jobs-done count, and the worst from a port of gal_top was +418 ps, from
-`m_axi_arready` to gal_dma's gather split. At that memory per cell the full
-1.8 million cells would need about 6 GB. These partial figures are not a
-sign-off.
+`make synth-top SYNTH_KEEP=<all ten units>`, run in the second tree with the
+first tree's four unit folders linked into its `build/synth`, linked
+1,801,689 cells, the sum of the units' own reports and gal_top's 5
+cells, and took 397 s with 6.0 GB at most. The worst setup slack is +31 ps
+with no negative slack, at the gal_node path above, so no path between units
+is worse than the units alone. The worst path that crosses a unit boundary is
++278 ps, from the current schedule record register of gal_tree_exec through
+the node command to the sign group registers of gal_node_prep, in all eight
+paths. An earlier run of the same netlists was killed at 6.6 GB, when the
+machine ran out of memory while the script listed all leaf cells at once.
+The script now walks them one at a time.
 
 The modules of gal_node's eight paths are synthesized once and instanced
 eight times (`syn/share_paths.tcl`), which takes its synthesis from 68 to
-about 12 minutes without changing what is timed. The gal_tree figure is from the
-tree as it stands, with the parent level and row addresses of an f/g step
-registered in gal_tree_exec, and took about an hour with 2.7 GB at most.
+about 12 minutes without changing what is timed. gal_tree's synthesis took
+1 h 39 min in Yosys with 2.4 GB at most on a loaded machine. Most of the
+timing step of `make synth` goes to the list-step stages below: gal_node's
+took more than an hour, and gal_tree's had not ended when these figures were
+taken, so its rows below are from its earlier run. Its worst slack alone
+above is from the same report, which prints it first.
 
 The list-step loop, stage by stage, as `syn/timing.tcl` prints it for each
 unit timed alone (a port stage includes the 500 ps port delay):
@@ -264,14 +272,14 @@ unit timed alone (a port stage includes the 500 ps port delay):
 | node LLR ports to the first register | gal_node | +96 ps |
 | register to register | gal_node | +31 ps |
 | registers to the candidate ports | gal_node | +924 ps |
-| candidate ports to the stage-1 registers | gal_sort | +379 ps |
-| stage 1 to stage 2 | gal_sort | +774 ps |
-| stage 2 to the survivor registers | gal_sort | +782 ps |
+| candidate ports to the stage-1 registers | gal_sort | +363 ps |
+| stage 1 to stage 2 | gal_sort | +778 ps |
+| stage 2 to the survivor registers | gal_sort | +1,142 ps |
 | survivor registers to the ports | gal_sort | +1,062 ps |
-| ports to the first register | gal_tree | +528 ps |
-| register to register (f/g stages, pointers, partial sums) | gal_tree | +284 ps |
-| registers to the node LLR ports | gal_tree | +876 ps |
-| ports to the first register | gal_crc | +281 ps |
+| ports to the first register (earlier run) | gal_tree | +528 ps |
+| register to register (f/g stages, pointers, partial sums, earlier run) | gal_tree | +284 ps |
+| registers to the node LLR ports (earlier run) | gal_tree | +876 ps |
+| ports to the first register | gal_crc | +315 ps |
 | registers to the ports | gal_crc | +895 ps |
 
 ## Layout
@@ -295,10 +303,10 @@ placed at 50% utilization so that its cells fill the core.
 | unit | cells at full size | layout build | cells at the layout build | make target |
 |---|---|---|---|---|
 | gal_rrec | 67,947 | `n256` (N up to 256) | about 35,000, estimated | not synthesized |
-| gal_cons | 65,090 | `enc-n256` (encoder and decoder N up to 256) | about 43,000, estimated | not synthesized |
-| gal_tree | 758,091 | `list2-n128` (L up to 2, N up to 128, f/g width 16, node size 16) | 38,028 | `synth SYNTH_TOP=gal_tree LAYOUT_BUILD=list2-n128` |
-| gal_node | 575,969 | `list2-n128` | about 35,000, estimated | not synthesized |
-| gal_crc | 97,190 | `list2` (L up to 2) | 58,008 | `synth SYNTH_TOP=gal_crc LAYOUT_BUILD=list2` |
+| gal_cons | 66,202 | `enc-n256` (encoder and decoder N up to 256) | about 43,000, estimated | not synthesized |
+| gal_tree | 764,650 | `list2-n128` (L up to 2, N up to 128, f/g width 16, node size 16) | 38,028 | `synth SYNTH_TOP=gal_tree LAYOUT_BUILD=list2-n128` |
+| gal_node | 577,025 | `list2-n128` | about 35,000, estimated | not synthesized |
+| gal_crc | 98,820 | `list2` (L up to 2) | 58,008 | `synth SYNTH_TOP=gal_crc LAYOUT_BUILD=list2` |
 | gal_enc | 95,830 | `enc-n256` | about 41,000, estimated | not synthesized |
 
 The measured figures are the cell counts of the synthesis reports, and the
@@ -353,12 +361,15 @@ and `dv/formal/known_failures.txt`.
   1 to 101) hits in 5 of 3,000 model trials, always with absolute metric 127.
   The abandonment rule does not reject these hits. A per-hit reliability
   metric is planned work.
-- Whole-design timing has not been measured. `make synth-top` needs the
-  netlists of all ten units, and the gal_tree synthesis did not finish (see
-  Synthesis). The monolithic `make synth` of gal_top is not used for
-  sign-off. Earlier runs of it stopped on the flow's memory-size check, on
-  lack of memory at 7.9 GB before technology mapping, and after an hour in
-  Yosys's generic optimization.
+- Whole-design timing (`make synth-top`) is pre-placement: no wire load, an
+  ideal clock and no hold check. Its +31 ps is the same gal_node path as the
+  unit alone, which has not been through layout at full size. The run needs
+  6.0 GB. The monolithic `make synth` of gal_top is not used for sign-off. Earlier runs of it stopped on the
+  flow's memory-size check, on lack of memory at 7.9 GB before technology
+  mapping, and after an hour in Yosys's generic optimization.
+- The list-step stages of `syn/timing.tcl` search with every leaf of a unit
+  as start or end point, which takes more than an hour for gal_node alone
+  and holds up `make synth` of the two large units.
 - The whole design has not run at gate level. `make gate-reset UNIT=gal_top`
   and `make gate-decode` (the DECODE test `decode_latency` in Verilator) take
   the netlists of `make synth-top`, which are not complete, so neither was
