@@ -156,28 +156,28 @@ the worst setup slack at the slow corner before placement (``timing.txt``).
      - 9324cd9
    * - gal_cons
      - ``enc-n256``
-     - 65,090
+     - 66,202
      - 56,990
      - 8,653 um^2
      - +626 ps
      - 1a37162
    * - gal_tree
      - ``list2-n128``
-     - 758,091
+     - 764,650
      - 38,028
      - not reported
      - not reported
      - not recorded
    * - gal_node
      - ``list2-n128``
-     - 575,969
+     - 577,025
      - 64,406
      - 7,902 um^2
      - +319 ps
      - 9324cd9
    * - gal_crc
      - ``list2-n64``
-     - 97,190
+     - 98,820
      - 38,175
      - 4,780 um^2
      - +403 ps

@@ -38,21 +38,50 @@ proc path_line { path } {
 puts "worst setup slack (ps)"
 report_worst_slack -max -digits 0
 report_tns -digits 0
-puts [format "leaf cells %d" [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]]
+puts [format "leaf cells %d" [sta::network_leaf_instance_count]]
 
-# worst path into and out of every unit, through its boundary pins
-puts "\nunit boundaries"
+# cells and area of every unit and of the instances one level below it, so that a unit whose
+# own timing run has not finished is still counted. the leaves are walked one at a time,
+# because a list of all of them takes 1.5 GB at full size
+puts "\nunit parts"
+set leaves [sta::leaf_instance_iterator]
+while { [$leaves has_next] } {
+  set leaf [$leaves next]
+  set levels [split [get_full_name $leaf] /]
+  set unit [expr { [llength $levels] > 1 ? [lindex $levels 0] : "(top)" }]
+  set part [expr { [llength $levels] > 2 ? [lindex $levels 1] : "(top)" }]
+  set cell [get_property $leaf ref_name]
+  if { ![info exists cell_area($cell)] } {
+    set liberty_cell [get_property $leaf liberty_cell]
+    set cell_area($cell) [expr { $liberty_cell eq "NULL" ? 0.0 : [get_property $liberty_cell area] }]
+  }
+  if { ![info exists part_cells($unit,$part)] } {
+    set part_cells($unit,$part) 0
+    set part_area($unit,$part) 0.0
+  }
+  incr part_cells($unit,$part)
+  set part_area($unit,$part) [expr { $part_area($unit,$part) + $cell_area($cell) }]
+}
+$leaves finish
+foreach key [lsort [array names part_cells]] {
+  lassign [split $key ,] unit part
+  puts [format "part %s %s %d %.0f" $unit $part $part_cells($key) $part_area($key)]
+}
+
+# the worst paths that cross a unit boundary, in one search through every unit pin rather
+# than one for each side of each unit
+puts "\npaths between units"
+set boundary_pins {}
 foreach unit [get_cells -filter "is_hierarchical == 1" *] {
-  set name [get_full_name $unit]
-  foreach direction {input output} {
-    set pins [get_pins -filter "direction == $direction" $name/*]
-    set paths [find_timing_paths -through $pins -group_path_count 1 -sort_by_slack]
-    if { [llength $paths] } {
-      puts "boundary $name $direction [path_line [lindex $paths 0]]"
-    } else {
-      puts "boundary $name $direction none"
+  foreach pin [get_pins [get_full_name $unit]/*] {
+    if { [get_full_name $pin] ne "[get_full_name $unit]/clk" } {
+      lappend boundary_pins $pin
     }
   }
+}
+foreach path [find_timing_paths -through $boundary_pins -group_path_count 20 \
+                -endpoint_path_count 1 -sort_by_slack] {
+  puts "path [path_line $path]"
 }
 
 puts "\nworst paths"
