@@ -27,7 +27,8 @@ Targets
    * - ``make pnr-report UNIT=<module>``
      - the table row of a finished run
    * - ``make gate-reset UNIT=<module>``
-     - the gate-level reset check described below
+     - the gate-level reset check of a unit's netlist (Verification chapter,
+       section Gate level)
 
 After the flow, ``syn/pnr_corners.tcl`` loads the final database with the
 flow's own extracted parasitics and writes the worst setup and hold slack at
@@ -313,103 +314,3 @@ from 394,610 to 346,789 um, but the router's memory still rose to 6.4 GB at
 the wire. That run shared the machine with other builds and took 40 minutes
 to reach 50% of the first pass. Registering the 384 metric bits before the
 compare, or splitting the compare over a stage, has not been tried.
-
-Gate-level reset
-----------------
-
-``make gate-reset UNIT=<module>`` runs a unit's ASAP7 netlist in Icarus
-Verilog from X through reset. It takes the final netlist of the unit's layout
-(``6_final.v`` in ``build/pnr/<module>``), else the synthesized netlist of that
-run, else that of ``make synth SYNTH_TOP=<module>``, and ``GATE_NETLIST=<file>``
-names another. A missing netlist fails the target, and so do a compile error
-and a simulation that does not finish.
-
-``dv/gate/gate_reset.py`` reads the unit's port list from the netlist and
-writes a testbench that holds ``rst_n`` low for four clock cycles with every
-other input at 0, releases it, and samples the outputs in the middle of each
-of the next 64 cycles. The cells are the platform's RVT models and
-``empty.v``. The RAM macros are the wrappers in ``rtl/common/macros`` over
-plain Verilog copies of their two behavioural models
-(``dv/gate/gal_gate_macros.v``), because Icarus cannot parse the instance
-count that the project's models keep in a package. The copies return X
-after a cycle without a read, as those do. Icarus warns that it ignores three ``ifnone`` paths in the
-specify block of DFFASRHQNx1. No SDF is loaded, so the warning does not
-affect the function.
-
-A control output is every one-bit output and every output named
-``*_abort``, which takes in the valid, ready, last, error, interrupt and busy
-outputs. The check fails when a bit of a control output is X or Z in any
-sampled cycle. Data outputs are counted but not checked.
-
-``GATE_TIMEOUT`` (seconds, 1,800 unless given) and ``GATE_MEMORY`` (GiB of
-address space, none unless given) limit each of ``iverilog`` and ``vvp``, and
-the script prints the compile and simulation times and the peak memory.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Netlist
-     - Control outputs (bits)
-     - Result
-   * - gal_dma
-     - ``make synth SYNTH_TOP=gal_dma``, RTL of c4acb74
-     - 26 (26)
-     - passes (compile 5 s, simulation 5 s, 0.3 GB)
-   * - gal_host
-     - ``make synth SYNTH_TOP=gal_host``, RTL of a74b32a
-     - 17 (23)
-     - passes (compile 20 s, simulation 16 s, 0.4 GB)
-   * - gal_sort
-     - ``make synth SYNTH_TOP=gal_sort``, RTL of a74b32a
-     - 1 (1)
-     - passes (compile 8 s, simulation 7 s, 0.4 GB)
-   * - gal_enc
-     - ``make synth SYNTH_TOP=gal_enc``, RTL of 99c5767
-     - 9 (9)
-     - passes (compile 32 s, simulation 27 s, 1.0 GB)
-   * - gal_rrec
-     - ``make synth SYNTH_TOP=gal_rrec``, RTL of 55032ba
-     - 3 (3)
-     - passes (compile 17 s, simulation 13 s, 0.7 GB)
-   * - gal_cons
-     - ``make synth SYNTH_TOP=gal_cons``, RTL of a74b32a
-     - 6 (6)
-     - passes (compile 46 s, simulation 15 s, 0.7 GB)
-   * - gal_crc
-     - ``make synth SYNTH_TOP=gal_crc``, RTL of f7c5dbf
-     - 3 (3)
-     - passes (compile 16 s, simulation 11 s, 1.0 GB)
-   * - gal_srch
-     - ``make synth SYNTH_TOP=gal_srch``, RTL of a74b32a
-     - 17 (17)
-     - passes (compile 6 s, simulation 7 s, 0.3 GB)
-
-gal_dma's ``m_axi_wlast`` is the ``last`` bit of the W channel's register
-slice, and each ``*_wr_rsp_err`` is the head of a client's response FIFO.
-Neither store is reset, so both held X until the first beat or response
-passed through them. gal_dma_wr now drives each of these outputs as the AND
-of its valid and the stored bit, so it is 0 after reset and the data stores
-stay without reset. The final netlist of gal_dma's layout is of the RTL
-before this change and still fails. gal_tree and gal_node have not been
-checked.
-
-Whole design
-------------
-
-``make gate-reset UNIT=gal_top`` runs the same check on the ten unit netlists
-and gal_top's own netlist from ``make synth-top``. ``make gate-decode`` builds
-the top-level testbench in Verilator around the same netlists with the
-platform's RVT cell models and the macro models of ``rtl/common/macros``, and
-runs one test (``GATE_TEST``, ``decode_latency`` unless given), which decodes
-one N = 512, L = 8 frame against the C model. ``dv/gate/gate_top.py`` wraps
-gal_top's netlist in a gal_top that copies out the internal nets the
-testbench reads, rebuilt from their bits where the flattened netlist split
-them, and replaces the testbench's cover module with an empty one, because
-its cover points name RTL nets. The bound checkers of ``dv/chk`` are left
-out for the same reason.
-
-Neither target has been run, because the gal_tree netlist of ``make
-synth-top`` was not finished. How long the 1.8 million cells take to
-compile and simulate in either tool, and how much memory they need, is not
-known.

@@ -252,6 +252,100 @@ gone, and new draws only append rows, for example ``draw.py --unit tree
 --count 2 --since <commit>`` for two rows on the lines of gal_tree changed
 since that commit.
 
+Gate level
+----------
+
+``make gate-reset UNIT=<module>`` runs a unit's ASAP7 netlist in Icarus
+Verilog from X through reset. It takes the final netlist of the unit's layout
+(``6_final.v`` in ``build/pnr/<module>``), else the synthesized netlist of that
+run, else that of ``make synth SYNTH_TOP=<module>``. ``GATE_NETLIST=<file>``
+names another netlist, and ``GATE_SOURCE=<folder>`` takes the netlists from
+the build folder of another tree. A missing netlist fails the target, and so
+do a compile error and a simulation that does not finish.
+
+``dv/gate/gate_reset.py`` reads the unit's port list from the netlist and
+writes a testbench that holds ``rst_n`` low for four clock cycles with every
+other input at 0, releases it, and samples the outputs in the middle of each
+of the next 64 cycles. The cells are the platform's RVT models and
+``empty.v``. The RAM macros are the wrappers in ``rtl/common/macros`` over
+plain Verilog copies of their two behavioural models
+(``dv/gate/gal_gate_macros.v``), because Icarus cannot parse the instance
+count that the project's models keep in a package. The copies return X after
+a cycle without a read, as those do. Icarus warns that it ignores three
+``ifnone`` paths in the specify block of DFFASRHQNx1. No SDF is loaded, so
+the warning does not affect the function.
+
+The check fails when a control bit is X or Z in any sampled cycle, and names
+the output or struct field, its port bits and the value. Data bits are
+counted but not checked. A bit is a control bit when it belongs to one of
+these:
+
+- a one-bit output
+- a vector output whose name holds a control word
+- a field of a packed-struct output whose own name holds a control word
+
+The control words are valid, ready, last, err, error, abort, aborted, done,
+busy, fail and resp, also after an AXI channel prefix (``bresp``), and the
+state-like words state, status and phase. A word is matched whole between
+underscores, so ``node_last``, ``valid_code`` and ``status`` are control
+fields, while mode, class, opcode, buffer and hit fields are data. The field
+layout of a struct port comes from slang, which elaborates the unit from
+``rtl/gal.f`` at the netlist's build of ``gal_pkg``. That build is the one of
+``LAYOUT_BUILD`` or ``BUILD_DEFINES`` when given, else the unit's layout
+build for a netlist of ``build/pnr``, else full size. A netlist port whose
+width differs from its RTL port fails the target.
+
+``GATE_TIMEOUT`` (seconds, 1,800 unless given) and ``GATE_MEMORY`` (GiB of
+address space, none unless given) limit each of ``iverilog`` and ``vvp``, and
+the script prints the compile and simulation times and the peak memory.
+
+The table lists the runs with the struct fields counted. The control outputs
+column gives the control fields and outputs with their bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Control fields of outputs (bits)
+     - Result
+   * - gal_host
+     - synthesis of ``make pnr UNIT=gal_host``, RTL of 27a5f57
+     - 20 of 20 (28)
+     - passes (compile 7 s, simulation 7 s, 0.4 GB)
+
+Before struct fields were counted, a control output was every one-bit output
+and every output named ``*_abort``. The synthesized netlists of gal_dma,
+gal_host, gal_sort, gal_enc, gal_rrec, gal_cons, gal_crc and gal_srch of
+earlier trees passed under that rule.
+
+gal_dma's ``m_axi_wlast`` is the ``last`` bit of the W channel's register
+slice, and each ``*_wr_rsp_err`` is the head of a client's response FIFO.
+Neither store is reset, so both held X until the first beat or response
+passed through them. gal_dma_wr now drives each of these outputs as the AND
+of its valid and the stored bit, so it is 0 after reset and the data stores
+stay without reset. The final netlist of gal_dma's layout is of the RTL
+before this change and still fails.
+
+Whole design
+~~~~~~~~~~~~
+
+``make gate-reset UNIT=gal_top`` runs the same check on the ten unit netlists
+and gal_top's own netlist from ``make synth-top``. ``make gate-decode`` builds
+the top-level testbench in Verilator around the same netlists with the
+platform's RVT cell models and the macro models of ``rtl/common/macros``, and
+runs one test (``GATE_TEST``, ``decode_latency`` unless given), which decodes
+one N = 512, L = 8 frame against the C model. ``dv/gate/gate_top.py`` wraps
+gal_top's netlist in a gal_top that copies out the internal nets the
+testbench reads, rebuilt from their bits where the flattened netlist split
+them, and replaces the testbench's cover module with an empty one, because
+its cover points name RTL nets. The bound checkers of ``dv/chk`` are left
+out for the same reason.
+
+Neither target has been run, because the unit netlists of ``make synth-top``
+were not complete. How long the 1.8 million cells take to compile and
+simulate in either tool, and how much memory they need, is not known.
+
 CI time
 -------
 

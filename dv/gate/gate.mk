@@ -1,11 +1,22 @@
 GATE_BUILD := $(BUILD)/gate
 
+# the build folder whose synthesis and layout results are run, this one unless given
+GATE_SOURCE ?= $(BUILD)
+GATE_PNR = $(abspath $(GATE_SOURCE)/pnr/$(UNIT))
+GATE_UNIT_NETLISTS = $(foreach unit,$(SYNTH_UNITS),$(abspath \
+  $(GATE_SOURCE)/synth/$(unit))/results/asap7/$(unit)/base/1_2_yosys.v)
+GATE_SHELL = $(abspath $(GATE_SOURCE)/synth-top/$(TOP))/$(TOP).v
+
 # the final netlist of the unit's layout, else the netlist of its layout's or its own synthesis.
 # gal_top is run on the unit netlists and its own netlist from make synth-top
-GATE_NETLIST ?= $(if $(filter $(TOP),$(UNIT)),$(SYNTH_NETLISTS),$(firstword $(wildcard \
-  $(PNR_WORK)/results/asap7/$(UNIT)/base/6_final.v \
-  $(PNR_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v \
-  $(abspath $(BUILD)/synth/$(UNIT))/results/asap7/$(UNIT)/base/1_2_yosys.v)))
+GATE_NETLIST ?= $(if $(filter $(TOP),$(UNIT)),$(GATE_UNIT_NETLISTS) $(GATE_SHELL),$(firstword \
+  $(wildcard $(GATE_PNR)/results/asap7/$(UNIT)/base/6_final.v \
+  $(GATE_PNR)/results/asap7/$(UNIT)/base/1_2_yosys.v \
+  $(abspath $(GATE_SOURCE)/synth/$(UNIT))/results/asap7/$(UNIT)/base/1_2_yosys.v)))
+
+# a layout is made at the unit's layout build, so its netlists take that build's struct layouts
+GATE_DEFINES ?= $(or $(BUILD_DEFINES),$(if $(filter $(GATE_PNR)/%,$(GATE_NETLIST)), \
+  $(BUILD_DEFINES_$(LAYOUT_BUILD_$(UNIT)))))
 
 # seconds and GiB of address space for each of iverilog and vvp, 0 for no memory limit
 GATE_TIMEOUT ?= 1800
@@ -15,8 +26,9 @@ GATE_MEMORY ?= 0
 
 gate-reset:
 	@test -n "$(GATE_NETLIST)" || { echo "TEST gate_reset_$(UNIT) FAIL" \
-	  "(no netlist of $(UNIT) in build/pnr or build/synth)"; exit 1; }
+	  "(no netlist of $(UNIT) in $(GATE_SOURCE)/pnr or $(GATE_SOURCE)/synth)"; exit 1; }
 	python3 dv/gate/gate_reset.py --unit $(UNIT) --netlist $(abspath $(GATE_NETLIST)) \
+	  --rtl $(RTL_F) $(addprefix --define ,$(GATE_DEFINES)) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --out $(abspath $(GATE_BUILD)/$(UNIT)) \
 	  --timeout $(GATE_TIMEOUT) --memory $(GATE_MEMORY)
 

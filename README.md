@@ -110,7 +110,7 @@ stages still run.
 | `test-builds` | the unit tests of the layout units at their layout builds, not part of `test` or CI |
 | `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, detailed routing onward from a kept global route, and the table row of a finished run |
 | `synth-top [SYNTH_KEEP=<modules>]` | whole-design timing at the slow corner from the unit netlists and gal_top's own netlist, with the cells and area of every unit |
-| `gate-reset UNIT=<module>` | a unit's synthesized or routed netlist (for gal_top, the netlists of `synth-top`) in Icarus from X through reset, failing on any control output that is not 0 or 1 |
+| `gate-reset UNIT=<module> [GATE_SOURCE=<build folder>]` | a unit's synthesized or routed netlist (for gal_top, the netlists of `synth-top`) in Icarus from X through reset, failing on any control bit that is not 0 or 1, struct fields included |
 | `gate-decode [GATE_TEST=<test>]` | one top-level test, `decode_latency` unless given, on the netlists of `synth-top` in Verilator |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
@@ -356,11 +356,12 @@ and `dv/formal/known_failures.txt`.
   and `make gate-decode` (the DECODE test `decode_latency` in Verilator) take
   the netlists of `make synth-top`, which are not complete, so neither was
   run and their compile time, memory and speed on 1.8 million cells are not
-  known. `make gate-reset` passes on the synthesized netlists of gal_host,
-  gal_dma, gal_sort, gal_enc, gal_rrec, gal_cons, gal_srch and gal_crc of
-  this tree. gal_tree and gal_node have not been checked. The check counts an output as control only if it is one
-  bit wide or named `*_abort`, so a valid or last bit inside a struct port
-  is counted as data. It is not part of `make test`.
+  known. `make gate-reset` counts the valid, last, error and status fields of
+  struct ports as control bits (Verification chapter, section Gate level).
+  With that rule it passes on gal_host's netlist of this tree. The other
+  units passed on earlier trees' netlists only under the former rule, which
+  took one-bit and `*_abort` outputs alone. gal_tree and gal_node have not
+  been checked. It is not part of `make test`.
 - Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer
   flip-flops with their enable multiplexers (ASAP7 has no enable flip-flop)
   and the two 512-bit read selections, and the project has no clock-gate
