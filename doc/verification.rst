@@ -310,9 +310,22 @@ column gives the control fields and outputs with their bits.
      - Control fields of outputs (bits)
      - Result
    * - gal_host
-     - synthesis of ``make pnr UNIT=gal_host``, RTL of 27a5f57
+     - synthesis of ``make pnr UNIT=gal_host``, RTL of 264b2a6
      - 20 of 20 (28)
      - passes (compile 7 s, simulation 7 s, 0.4 GB)
+   * - gal_node
+     - synthesis of ``make pnr UNIT=gal_node`` at ``list2-n128``, RTL of
+       14a356a
+     - 16 of 8 (16)
+     - fails, ``node_crc_bits.decode_last`` (port bit 0) is X in all 64
+       cycles (compile 9 s, simulation 9 s, 0.6 GB)
+
+gal_node keeps ``node_crc_bits.decode_last`` with the rest of the node bits
+in a register without reset that loads when a node's bits leave, so the bit
+is X until the first node ends. ``node_crc_bits_valid`` is reset, and gal_crc
+reads none of the ``size``, ``bit_base`` and ``decode_last`` fields, because it
+takes them from the info mask and the end event. The X therefore reaches no
+logic, but the field's name makes it a control bit and the check fails.
 
 Before struct fields were counted, a control output was every one-bit output
 and every output named ``*_abort``. The synthesized netlists of gal_dma,

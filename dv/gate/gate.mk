@@ -42,25 +42,38 @@ GATE_CELLS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 GATE_LIMIT = $(if $(filter-out 0,$(GATE_MEMORY)),ulimit -v $$(( $(GATE_MEMORY) * 1048576 )) &&)
 GATE_TIME = /usr/bin/time -f '%C: %e s, peak %M KB'
 
-.PHONY: gate-decode
+GATE_BIN := $(GATE_DECODE)/obj/Vgal_tb
 
-gate-decode: $(TB_CASE_FILES) $(TB_DIR)/gal_model.so
+.PHONY: gate-decode gate-decode-build
+
+# the model is built on its own so that its compile can be held under a lock and the run not.
+# gate-decode rebuilds it only when it is missing or older than a netlist
+gate-decode-build: $(TB_CASE_FILES) $(TB_DIR)/gal_model.so
+	@for netlist in $(GATE_UNIT_NETLISTS) $(GATE_SHELL); do test -f $$netlist \
+	  || { echo "TEST gate_$(GATE_TEST) FAIL (missing netlist $$netlist)"; exit 1; }; done
+	@rm -rf $(GATE_DECODE)
 	@mkdir -p $(GATE_DECODE)
-	python3 dv/gate/gate_top.py --rtl rtl/top/gal_top.sv --netlist $(SHELL_NETLIST) \
+	python3 dv/gate/gate_top.py --rtl rtl/top/gal_top.sv --netlist $(GATE_SHELL) \
 	  --testbench $(TB_SRC) $(wildcard dv/tb/*.svh) --out $(abspath $(GATE_DECODE))
 	$(GATE_LIMIT) $(GATE_TIME) $(VERILATOR) --cc --exe --main --timing -fno-gate -j $(TB_JOBS) \
 	  --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 --x-initial unique \
 	  --x-assign unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --top-module gal_tb \
 	  -Mdir $(GATE_DECODE)/obj -o Vgal_tb -Idv/tb -Idv/model -CFLAGS "-I$(CURDIR)/dv/model" \
 	  $(GATE_CELLS) rtl/gal_pkg.sv -F rtl/common/macros/macros.f \
-	  $(filter-out $(SHELL_NETLIST),$(SYNTH_NETLISTS)) $(addprefix $(GATE_DECODE)/, \
+	  $(GATE_UNIT_NETLISTS) $(addprefix $(GATE_DECODE)/, \
 	  gal_top_netlist.v gal_top.sv gal_tb_cover.sv) $(filter-out %/gal_tb_cover.sv,$(TB_SRC)) \
 	  $(addprefix $(CURDIR)/,$(TB_C)) > $(GATE_DECODE)/build.txt 2>&1 \
 	  || { tail -20 $(GATE_DECODE)/build.txt; exit 1; }
 	$(GATE_LIMIT) $(GATE_TIME) $(MAKE) --no-print-directory -C $(GATE_DECODE)/obj -j $(TB_JOBS) \
 	  -f Vgal_tb.mk -f $(CURDIR)/dv/tb/tb_cxx.mk >> $(GATE_DECODE)/build.txt 2>&1 \
 	  || { tail -20 $(GATE_DECODE)/build.txt; exit 1; }
-	$(GATE_LIMIT) $(GATE_TIME) $(GATE_DECODE)/obj/Vgal_tb +TEST=$(GATE_TEST) +SEED=$(TB_SEED) \
+	@grep -h '^.*: [0-9.]* s, peak' $(GATE_DECODE)/build.txt | sed 's/^\([^ ]*\) .*: /\1: /'
+
+gate-decode: $(TB_CASE_FILES) $(TB_DIR)/gal_model.so
+	@stale=0; for netlist in $(GATE_UNIT_NETLISTS) $(GATE_SHELL); do \
+	  test $(GATE_BIN) -nt $$netlist || stale=1; done; \
+	  test $$stale = 0 || $(MAKE) --no-print-directory gate-decode-build
+	$(GATE_LIMIT) $(GATE_TIME) $(GATE_BIN) +TEST=$(GATE_TEST) +SEED=$(TB_SEED) \
 	  +verilator+seed+$(TB_SEED) $(TB_RUN) > $(GATE_DECODE)/run.txt 2>&1 || true
 	@tail -3 $(GATE_DECODE)/run.txt
 	@grep -q "^TEST $(GATE_TEST) PASS" $(GATE_DECODE)/run.txt \

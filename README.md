@@ -358,7 +358,10 @@ and `dv/formal/known_failures.txt`.
   run and their compile time, memory and speed on 1.8 million cells are not
   known. `make gate-reset` counts the valid, last, error and status fields of
   struct ports as control bits (Verification chapter, section Gate level).
-  With that rule it passes on gal_host's netlist of this tree. The other
+  With that rule it passes on gal_host's netlist of this tree and fails on
+  gal_node's netlist at `list2-n128`, where `node_crc_bits.decode_last` is X
+  after reset. That bit sits in a data register without reset, and gal_crc
+  does not read it, so the X reaches no logic. The other
   units passed on earlier trees' netlists only under the former rule, which
   took one-bit and `*_abort` outputs alone. gal_tree and gal_node have not
   been checked. It is not part of `make test`.
