@@ -314,6 +314,11 @@ column gives the control fields and outputs with their bits.
      - 20 of 20 (28)
      - passes (compile 7 s, simulation 7 s, 0.4 GB)
    * - gal_node
+     - ``make synth SYNTH_TOP=gal_node``, RTL of 14a356a
+     - 40 of 8 (40)
+     - fails, ``node_crc_bits.decode_last`` (port bit 0) is X in all 64
+       cycles (compile 75 s, simulation 79 s, 5.1 GB)
+   * - gal_node
      - synthesis of ``make pnr UNIT=gal_node`` at ``list2-n128``, RTL of
        14a356a
      - 16 of 8 (16)

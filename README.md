@@ -359,12 +359,12 @@ and `dv/formal/known_failures.txt`.
   known. `make gate-reset` counts the valid, last, error and status fields of
   struct ports as control bits (Verification chapter, section Gate level).
   With that rule it passes on gal_host's netlist of this tree and fails on
-  gal_node's netlist at `list2-n128`, where `node_crc_bits.decode_last` is X
-  after reset. That bit sits in a data register without reset, and gal_crc
+  gal_node's netlists at full size and at `list2-n128`, where
+  `node_crc_bits.decode_last` is X after reset. That bit sits in a data register without reset, and gal_crc
   does not read it, so the X reaches no logic. The other
   units passed on earlier trees' netlists only under the former rule, which
-  took one-bit and `*_abort` outputs alone. gal_tree and gal_node have not
-  been checked. It is not part of `make test`.
+  took one-bit and `*_abort` outputs alone. gal_tree has not been checked.
+  It is not part of `make test`.
 - Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer
   flip-flops with their enable multiplexers (ASAP7 has no enable flip-flop)
   and the two 512-bit read selections, and the project has no clock-gate
