@@ -14,6 +14,9 @@ GATE_NETLIST ?= $(if $(filter $(TOP),$(UNIT)),$(GATE_UNIT_NETLISTS) $(GATE_SHELL
   $(GATE_PNR)/results/asap7/$(UNIT)/base/1_2_yosys.v \
   $(abspath $(GATE_SOURCE)/synth/$(UNIT))/results/asap7/$(UNIT)/base/1_2_yosys.v)))
 
+# the file list that port types are read from, of the tree that the netlists were made from
+GATE_RTL ?= $(RTL_F)
+
 # a layout is made at the unit's layout build, so its netlists take that build's struct layouts
 GATE_DEFINES ?= $(or $(BUILD_DEFINES),$(if $(filter $(GATE_PNR)/%,$(GATE_NETLIST)), \
   $(BUILD_DEFINES_$(LAYOUT_BUILD_$(UNIT)))))
@@ -28,7 +31,7 @@ gate-reset:
 	@test -n "$(GATE_NETLIST)" || { echo "TEST gate_reset_$(UNIT) FAIL" \
 	  "(no netlist of $(UNIT) in $(GATE_SOURCE)/pnr or $(GATE_SOURCE)/synth)"; exit 1; }
 	python3 dv/gate/gate_reset.py --unit $(UNIT) --netlist $(abspath $(GATE_NETLIST)) \
-	  --rtl $(RTL_F) $(addprefix --define ,$(GATE_DEFINES)) \
+	  --rtl $(GATE_RTL) $(addprefix --define ,$(GATE_DEFINES)) \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --out $(abspath $(GATE_BUILD)/$(UNIT)) \
 	  --timeout $(GATE_TIMEOUT) --memory $(GATE_MEMORY)
 

@@ -111,7 +111,7 @@ stages still run.
 | `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, detailed routing onward from a kept global route, and the table row of a finished run |
 | `synth-top [SYNTH_KEEP=<modules>]` | whole-design timing at the slow corner from the unit netlists and gal_top's own netlist, with the cells and area of every unit |
 | `gate-reset UNIT=<module> [GATE_SOURCE=<build folder>]` | a unit's synthesized or routed netlist (for gal_top, the netlists of `synth-top`) in Icarus from X through reset, failing on any control bit that is not 0 or 1, struct fields included |
-| `gate-decode [GATE_TEST=<test>]` | one top-level test, `decode_latency` unless given, on the netlists of `synth-top` in Verilator |
+| `gate-decode [GATE_TEST=<test>]`, `gate-decode-build` | one top-level test, `decode_latency` unless given, on the netlists of `synth-top` in Verilator, and the build of its model alone, so that the compile can be held under a lock |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
 ccache, Icarus Verilog, the OpenROAD flow, Python 3 with NumPy and py3gpp
