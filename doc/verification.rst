@@ -311,9 +311,29 @@ column gives the control fields and outputs with their bits.
      - Control fields of outputs (bits)
      - Result
    * - gal_host
+     - ``make synth SYNTH_TOP=gal_host``, RTL of 97c0f8b
+     - 20 of 20 (28)
+     - passes (compile 9 s, simulation 10 s, 0.4 GB)
+   * - gal_host
      - synthesis of ``make pnr UNIT=gal_host``, RTL of 264b2a6
      - 20 of 20 (28)
      - passes (compile 7 s, simulation 7 s, 0.4 GB)
+   * - gal_srch
+     - ``make synth SYNTH_TOP=gal_srch``, RTL of 627edb6
+     - 19 of 19 (26)
+     - passes (compile 9 s, simulation 12 s, 0.4 GB)
+   * - gal_dma
+     - ``make synth SYNTH_TOP=gal_dma``, RTL of 97c0f8b
+     - 34 of 30 (34)
+     - fails, ``last`` and ``err`` of ``dma_host_rd_beat``,
+       ``dma_srch_rd_beat``, ``dma_enc_rd_beat`` and ``dma_rrec_llr`` (port
+       bits 1 and 0 of each) are X in all 64 cycles (compile 8 s, simulation
+       9 s, 0.3 GB)
+   * - gal_tree
+     - ``make synth SYNTH_TOP=gal_tree``, RTL of 49e6989
+     - 16 of 16 (16)
+     - fails, ``tree_node_llr_first`` and ``tree_node_llr_last`` are X in
+       all 64 cycles (compile 315 s, simulation 121 s, 7.3 GB)
    * - gal_node
      - ``make synth SYNTH_TOP=gal_node``, RTL of 14a356a
      - 40 of 8 (40)
@@ -325,6 +345,20 @@ column gives the control fields and outputs with their bits.
      - 16 of 8 (16)
      - fails, ``node_crc_bits.decode_last`` (port bit 0) is X in all 64
        cycles (compile 9 s, simulation 9 s, 0.6 GB)
+
+gal_dma's four read streams leave through stores without reset that keep
+``last`` and ``err`` with the data: the output FIFO of each channel in
+gal_dma_rd for the three beat ports, and the register slice of gal_dma_pack
+for ``dma_rrec_llr``. Their valid outputs are reset, and the bits are X until
+the first beat has passed, the same pattern that ``m_axi_wlast`` had before
+gal_dma_wr gated it with its valid.
+
+gal_tree drives ``tree_node_llr_first`` and ``tree_node_llr_last`` straight
+from the second-stage registers of gal_tree_fg, which load with the stage's
+valid and have no reset, so both outputs are X until the first beat. Both are
+one-bit outputs and would have failed under the earlier rule as well.
+``tree_node_llr_valid`` is reset, and gal_node samples the two bits only when
+it accepts a beat.
 
 gal_node keeps ``node_crc_bits.decode_last`` with the rest of the node bits
 in a register without reset that loads when a node's bits leave, so the bit
