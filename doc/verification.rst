@@ -329,6 +329,15 @@ column gives the control fields and outputs with their bits.
        ``dma_srch_rd_beat``, ``dma_enc_rd_beat`` and ``dma_rrec_llr`` (port
        bits 1 and 0 of each) are X in all 64 cycles (compile 8 s, simulation
        9 s, 0.3 GB)
+   * - gal_rrec
+     - ``make synth SYNTH_TOP=gal_rrec``, RTL of 97c0f8b
+     - 4 of 4 (4)
+     - passes (compile 11 s, simulation 11 s, 0.7 GB)
+   * - gal_crc
+     - ``make synth SYNTH_TOP=gal_crc``, RTL of 97c0f8b
+     - 4 of 4 (4)
+     - fails, ``crc_srch_verdict.aborted`` (port bit 182) is X in all 64
+       cycles (compile 16 s, simulation 15 s, 1.0 GB)
    * - gal_tree
      - ``make synth SYNTH_TOP=gal_tree``, RTL of 49e6989
      - 16 of 16 (16)
@@ -352,6 +361,11 @@ gal_dma_rd for the three beat ports, and the register slice of gal_dma_pack
 for ``dma_rrec_llr``. Their valid outputs are reset, and the bits are X until
 the first beat has passed, the same pattern that ``m_axi_wlast`` had before
 gal_dma_wr gated it with its valid.
+
+gal_crc's verdict leaves through the data store of a FIFO in gal_crc_out,
+which has no reset, so ``crc_srch_verdict.aborted`` is X until the first
+verdict. ``crc_srch_verdict_valid`` is reset, and gal_srch_hit reads the
+field from its own copy of a verdict that it has taken.
 
 gal_tree drives ``tree_node_llr_first`` and ``tree_node_llr_last`` straight
 from the second-stage registers of gal_tree_fg, which load with the stage's

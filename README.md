@@ -359,19 +359,27 @@ and `dv/formal/known_failures.txt`.
   sign-off. Earlier runs of it stopped on the flow's memory-size check, on
   lack of memory at 7.9 GB before technology mapping, and after an hour in
   Yosys's generic optimization.
+- `make gate-reset` fails on four units, each on flags that travel with the
+  data of a port through a register or FIFO store without reset and are X
+  until the first transfer, while the port's valid is reset:
+  `node_crc_bits.decode_last` of gal_node (at full size and at
+  `list2-n128`), `tree_node_llr_first` and `tree_node_llr_last` of gal_tree,
+  `crc_srch_verdict.aborted` of gal_crc, and `last` and `err` of gal_dma's
+  three read-beat ports and of `dma_rrec_llr`. The receiving units read these
+  bits only with a transfer, so the X reaches no logic in these runs, but the
+  requirement asks for every control output to be known after reset. The
+  check counts the valid, last, error and status fields of struct ports as
+  control bits (Verification chapter, section Gate level), and the gal_dma,
+  gal_crc and gal_node failures are found only under that rule. gal_host,
+  gal_srch and gal_rrec pass. It is not part of `make test`.
 - The whole design has not run at gate level. `make gate-reset UNIT=gal_top`
   and `make gate-decode` (the DECODE test `decode_latency` in Verilator) take
-  the netlists of `make synth-top`, which are not complete, so neither was
-  run and their compile time, memory and speed on 1.8 million cells are not
-  known. `make gate-reset` counts the valid, last, error and status fields of
-  struct ports as control bits (Verification chapter, section Gate level).
-  With that rule it passes on gal_host's netlist of this tree and fails on
-  gal_node's netlists at full size and at `list2-n128`, where
-  `node_crc_bits.decode_last` is X after reset. That bit sits in a data register without reset, and gal_crc
-  does not read it, so the X reaches no logic. The other
-  units passed on earlier trees' netlists only under the former rule, which
-  took one-bit and `*_abort` outputs alone. gal_tree has not been checked.
-  It is not part of `make test`.
+  the netlists of `make synth-top`, which were not all present in time.
+  Icarus needed 7.3 GB to compile gal_tree's 758,091 cells
+  (`gate-reset UNIT=gal_tree`, 315 s), about 9.6 KB per cell, so the
+  1.8 million cells would need about 17 GB. Icarus cannot run the top-level
+  testbench in any case, because it rejects `import "DPI-C"` and the
+  testbench's unpacked structs.
 - Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer
   flip-flops with their enable multiplexers (ASAP7 has no enable flip-flop)
   and the two 512-bit read selections, and the project has no clock-gate
