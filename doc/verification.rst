@@ -338,6 +338,12 @@ column gives the control fields and outputs with their bits.
      - 4 of 4 (4)
      - fails, ``crc_srch_verdict.aborted`` (port bit 182) is X in all 64
        cycles (compile 16 s, simulation 15 s, 1.0 GB)
+   * - gal_cons
+     - ``make synth SYNTH_TOP=gal_cons``, RTL of ffce205
+     - 8 of 8 (8)
+     - fails, ``cons_srch_code_rsp.valid_code`` and ``cons_enc_mask.last``
+       (port bit 0 of each) are X in all 64 cycles (compile 25 s, simulation
+       9 s, 0.7 GB)
    * - gal_tree
      - ``make synth SYNTH_TOP=gal_tree``, RTL of 49e6989
      - 16 of 16 (16)
@@ -366,6 +372,11 @@ gal_crc's verdict leaves through the data store of a FIFO in gal_crc_out,
 which has no reset, so ``crc_srch_verdict.aborted`` is X until the first
 verdict. ``crc_srch_verdict_valid`` is reset, and gal_srch_hit reads the
 field from its own copy of a verdict that it has taken.
+
+gal_cons sends ``cons_srch_code_rsp`` from the last register of
+gal_cons_params' pipeline and ``cons_enc_mask`` from a register slice, and
+neither store has a reset, so ``valid_code`` and ``last`` are X until the
+first response and the first mask beat. Both valid outputs are reset.
 
 gal_tree drives ``tree_node_llr_first`` and ``tree_node_llr_last`` straight
 from the second-stage registers of gal_tree_fg, which load with the stage's
