@@ -344,6 +344,11 @@ column gives the control fields and outputs with their bits.
      - fails, ``cons_srch_code_rsp.valid_code`` and ``cons_enc_mask.last``
        (port bit 0 of each) are X in all 64 cycles (compile 25 s, simulation
        9 s, 0.7 GB)
+   * - gal_enc
+     - ``make synth SYNTH_TOP=gal_enc``, RTL of ffce205
+     - 11 of 11 (18)
+     - fails, ``enc_dma_wr_beat.last`` (port bit 0) is X in all 64 cycles
+       (compile 18 s, simulation 15 s, 1.0 GB)
    * - gal_tree
      - ``make synth SYNTH_TOP=gal_tree``, RTL of 49e6989
      - 16 of 16 (16)
@@ -377,6 +382,10 @@ gal_cons sends ``cons_srch_code_rsp`` from the last register of
 gal_cons_params' pipeline and ``cons_enc_mask`` from a register slice, and
 neither store has a reset, so ``valid_code`` and ``last`` are X until the
 first response and the first mask beat. Both valid outputs are reset.
+
+gal_enc's write beats leave through the FIFO at the end of gal_enc_out, whose
+data store has no reset, so ``enc_dma_wr_beat.last`` is X until the first
+beat while ``enc_dma_wr_beat_valid`` is reset.
 
 gal_tree drives ``tree_node_llr_first`` and ``tree_node_llr_last`` straight
 from the second-stage registers of gal_tree_fg, which load with the stage's

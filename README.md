@@ -359,19 +359,21 @@ and `dv/formal/known_failures.txt`.
   sign-off. Earlier runs of it stopped on the flow's memory-size check, on
   lack of memory at 7.9 GB before technology mapping, and after an hour in
   Yosys's generic optimization.
-- `make gate-reset` fails on five units, each on flags that travel with the
+- `make gate-reset` fails on six units, each on flags that travel with the
   data of a port through a register or FIFO store without reset and are X
   until the first transfer, while the port's valid is reset:
   `node_crc_bits.decode_last` of gal_node (at full size and at
   `list2-n128`), `tree_node_llr_first` and `tree_node_llr_last` of gal_tree,
   `crc_srch_verdict.aborted` of gal_crc, `cons_srch_code_rsp.valid_code` and
-  `cons_enc_mask.last` of gal_cons, and `last` and `err` of gal_dma's
+  `cons_enc_mask.last` of gal_cons, `enc_dma_wr_beat.last` of gal_enc, and
+  `last` and `err` of gal_dma's
   three read-beat ports and of `dma_rrec_llr`. The receiving units read these
   bits only with a transfer, so the X reaches no logic in these runs, but the
   requirement asks for every control output to be known after reset. The
   check counts the valid, last, error and status fields of struct ports as
   control bits (Verification chapter, section Gate level), and the gal_dma,
-  gal_crc, gal_cons and gal_node failures are found only under that rule. gal_host,
+  gal_crc, gal_cons, gal_enc and gal_node failures are found only under
+  that rule. gal_host,
   gal_srch and gal_rrec pass. It is not part of `make test`.
 - The whole design has not run at gate level. `make gate-reset UNIT=gal_top`
   and `make gate-decode` (the DECODE test `decode_latency` in Verilator) take
