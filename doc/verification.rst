@@ -349,6 +349,10 @@ column gives the control fields and outputs with their bits.
      - 11 of 11 (18)
      - fails, ``enc_dma_wr_beat.last`` (port bit 0) is X in all 64 cycles
        (compile 18 s, simulation 15 s, 1.0 GB)
+   * - gal_sort
+     - ``make synth SYNTH_TOP=gal_sort``, RTL of ffce205
+     - 3 of 2 (10)
+     - passes (compile 6 s, simulation 5 s, 0.4 GB)
    * - gal_tree
      - ``make synth SYNTH_TOP=gal_tree``, RTL of 49e6989
      - 16 of 16 (16)
@@ -401,6 +405,10 @@ reads none of the ``size``, ``bit_base`` and ``decode_last`` fields, because it
 takes them from the info mask and the end event. The X therefore reaches no
 logic, but the field's name makes it a control bit and the check fails.
 
+The gal_tree and gal_node netlists were made from the tree before the
+package's second abandonment threshold, which changed only
+``gal_srch_job_t``, and their port layouts are the same in both trees.
+
 Before struct fields were counted, a control output was every one-bit output
 and every output named ``*_abort``. The synthesized netlists of gal_dma,
 gal_host, gal_sort, gal_enc, gal_rrec, gal_cons, gal_crc and gal_srch of
@@ -429,9 +437,32 @@ them, and replaces the testbench's cover module with an empty one, because
 its cover points name RTL nets. The bound checkers of ``dv/chk`` are left
 out for the same reason.
 
-Neither target has been run, because the unit netlists of ``make synth-top``
-were not complete. How long the 1.8 million cells take to compile and
-simulate in either tool, and how much memory they need, is not known.
+Neither target has completed. Both were run once on the ten unit netlists
+above and gal_top's own netlist, with ``GATE_MEMORY=8``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Tool
+     - Result
+   * - ``make gate-reset UNIT=gal_top``
+     - iverilog
+     - killed by the system for lack of memory at 7.7 GB after 164 s, before
+       the 8 GiB limit
+   * - ``make gate-decode-build``
+     - Verilator
+     - out of memory at the 8 GiB limit after 178 s of verilation, before
+       any C++ was written
+
+So neither compile time, nor peak memory, nor simulation speed of the whole
+design is known. From the units, iverilog takes about 9.6 KB per cell
+(7.3 GB for gal_tree's 758,091 cells and 5.1 GB for gal_node's 577,025),
+about 17 GB for 1.8 million cells, and vvp simulated the 68 cycles of
+gal_tree's check in 121 s. Icarus cannot run the DECODE test instead of
+Verilator, because Icarus 13 rejects ``import "DPI-C"``, by which the
+testbench calls the C model, and the unpacked structs of
+``dv/tb/gal_tb_pkg.sv``.
 
 CI time
 -------

@@ -362,27 +362,30 @@ and `dv/formal/known_failures.txt`.
 - `make gate-reset` fails on six units, each on flags that travel with the
   data of a port through a register or FIFO store without reset and are X
   until the first transfer, while the port's valid is reset:
-  `node_crc_bits.decode_last` of gal_node (at full size and at
-  `list2-n128`), `tree_node_llr_first` and `tree_node_llr_last` of gal_tree,
+  `node_crc_bits.decode_last` of gal_node (at full size and at `list2-n128`),
+  `tree_node_llr_first` and `tree_node_llr_last` of gal_tree,
   `crc_srch_verdict.aborted` of gal_crc, `cons_srch_code_rsp.valid_code` and
   `cons_enc_mask.last` of gal_cons, `enc_dma_wr_beat.last` of gal_enc, and
-  `last` and `err` of gal_dma's
-  three read-beat ports and of `dma_rrec_llr`. The receiving units read these
-  bits only with a transfer, so the X reaches no logic in these runs, but the
-  requirement asks for every control output to be known after reset. The
-  check counts the valid, last, error and status fields of struct ports as
-  control bits (Verification chapter, section Gate level), and the gal_dma,
-  gal_crc, gal_cons, gal_enc and gal_node failures are found only under
-  that rule. gal_host,
-  gal_srch and gal_rrec pass. It is not part of `make test`.
+  `last` and `err` of gal_dma's three read-beat ports and of `dma_rrec_llr`.
+  The receivers of the gal_node, gal_tree and gal_crc bits use them only with
+  a transfer (gal_crc does not read `decode_last` at all). The receivers of
+  the others have not been read. The requirement asks for every control
+  output to be known after reset either way. The check counts the valid,
+  last, error and status fields of struct ports as control bits
+  (Verification chapter, section Gate level), and the gal_dma, gal_crc,
+  gal_cons, gal_enc and gal_node failures are found only under that rule.
+  gal_host, gal_srch, gal_rrec and gal_sort pass. The check is not part of
+  `make test`.
 - The whole design has not run at gate level. `make gate-reset UNIT=gal_top`
-  and `make gate-decode` (the DECODE test `decode_latency` in Verilator) take
-  the netlists of `make synth-top`, which were not all present in time.
-  Icarus needed 7.3 GB to compile gal_tree's 758,091 cells
-  (`gate-reset UNIT=gal_tree`, 315 s), about 9.6 KB per cell, so the
-  1.8 million cells would need about 17 GB. Icarus cannot run the top-level
-  testbench in any case, because it rejects `import "DPI-C"` and the
-  testbench's unpacked structs.
+  was killed by the system for lack of memory at 7.7 GB after 164 s in
+  iverilog, and `make gate-decode-build` ran out of its 8 GiB limit
+  (`GATE_MEMORY=8`) after 178 s of verilation, so the DECODE test
+  `decode_latency` has not run on the netlists and the whole design's compile
+  time, memory and speed are not known. iverilog needed 7.3 GB to compile
+  gal_tree's 758,091 cells (`gate-reset UNIT=gal_tree`, 315 s), about 9.6 KB
+  per cell, so the 1.8 million cells would need about 17 GB. Icarus cannot
+  run the top-level testbench in any case, because it rejects
+  `import "DPI-C"` and the testbench's unpacked structs.
 - Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer
   flip-flops with their enable multiplexers (ASAP7 has no enable flip-flop)
   and the two 512-bit read selections, and the project has no clock-gate
