@@ -291,7 +291,8 @@ state-like words state, status and phase. A word is matched whole between
 underscores, so ``node_last``, ``valid_code`` and ``status`` are control
 fields, while mode, class, opcode, buffer and hit fields are data. The field
 layout of a struct port comes from slang, which elaborates the unit from
-``rtl/gal.f`` at the netlist's build of ``gal_pkg``. That build is the one of
+``rtl/gal.f`` (or the file list of the netlists' own tree, ``GATE_RTL``) at
+the netlist's build of ``gal_pkg``. That build is the one of
 ``LAYOUT_BUILD`` or ``BUILD_DEFINES`` when given, else the unit's layout
 build for a netlist of ``build/pnr``, else full size. A netlist port whose
 width differs from its RTL port fails the target.
