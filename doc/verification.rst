@@ -373,6 +373,218 @@ gone, and new draws only append rows, for example ``draw.py --unit tree
 --count 2 --since <commit>`` for two rows on the lines of gal_tree changed
 since that commit.
 
+Gate level
+----------
+
+``make gate-reset UNIT=<module>`` runs a unit's ASAP7 netlist in Icarus
+Verilog from X through reset. It takes the final netlist of the unit's layout
+(``6_final.v`` in ``build/pnr/<module>``), else the synthesized netlist of that
+run, else that of ``make synth SYNTH_TOP=<module>``. ``GATE_NETLIST=<file>``
+names another netlist, and ``GATE_SOURCE=<folder>`` takes the netlists from
+the build folder of another tree. A missing netlist fails the target, and so
+do a compile error and a simulation that does not finish.
+
+``dv/gate/gate_reset.py`` reads the unit's port list from the netlist and
+writes a testbench that holds ``rst_n`` low for four clock cycles with every
+other input at 0, releases it, and samples the outputs in the middle of each
+of the next 64 cycles. The cells are the platform's RVT models and
+``empty.v``. The RAM macros are the wrappers in ``rtl/common/macros`` over
+plain Verilog copies of their two behavioural models
+(``dv/gate/gal_gate_macros.v``), because Icarus cannot parse the instance
+count that the project's models keep in a package. The copies return X after
+a cycle without a read, as those do. Icarus warns that it ignores three
+``ifnone`` paths in the specify block of DFFASRHQNx1. No SDF is loaded, so
+the warning does not affect the function.
+
+The check fails when a control bit is X or Z in any sampled cycle, and names
+the output or struct field, its port bits and the value. Data bits are
+counted but not checked. A bit is a control bit when it belongs to one of
+these:
+
+- a one-bit output
+- a vector output whose name holds a control word
+- a field of a packed-struct output whose own name holds a control word
+
+The control words are valid, ready, last, err, error, abort, aborted, done,
+busy, fail and resp, also after an AXI channel prefix (``bresp``), and the
+state-like words state, status and phase. A word is matched whole between
+underscores, so ``node_last``, ``valid_code`` and ``status`` are control
+fields, while mode, class, opcode, buffer and hit fields are data. The field
+layout of a struct port comes from slang, which elaborates the unit from
+``rtl/gal.f`` (or the file list of the netlists' own tree, ``GATE_RTL``) at
+the netlist's build of ``gal_pkg``. That build is the one of
+``LAYOUT_BUILD`` or ``BUILD_DEFINES`` when given, else the unit's layout
+build for a netlist of ``build/pnr``, else full size. A netlist port whose
+width differs from its RTL port fails the target.
+
+``GATE_TIMEOUT`` (seconds, 1,800 unless given) and ``GATE_MEMORY`` (GiB of
+address space, none unless given) limit each of ``iverilog`` and ``vvp``, and
+the script prints the compile and simulation times and the peak memory.
+
+The table lists the runs with the struct fields counted. The control outputs
+column gives the control fields and outputs with their bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Control fields of outputs (bits)
+     - Result
+   * - gal_host
+     - ``make synth SYNTH_TOP=gal_host``, RTL of 97c0f8b
+     - 20 of 20 (28)
+     - passes (compile 9 s, simulation 10 s, 0.4 GB)
+   * - gal_host
+     - synthesis of ``make pnr UNIT=gal_host``, RTL of 264b2a6
+     - 20 of 20 (28)
+     - passes (compile 7 s, simulation 7 s, 0.4 GB)
+   * - gal_srch
+     - ``make synth SYNTH_TOP=gal_srch``, RTL of 627edb6
+     - 19 of 19 (26)
+     - passes (compile 9 s, simulation 12 s, 0.4 GB)
+   * - gal_dma
+     - ``make synth SYNTH_TOP=gal_dma``, RTL of 97c0f8b
+     - 34 of 30 (34)
+     - fails, ``last`` and ``err`` of ``dma_host_rd_beat``,
+       ``dma_srch_rd_beat``, ``dma_enc_rd_beat`` and ``dma_rrec_llr`` (port
+       bits 1 and 0 of each) are X in all 64 cycles (compile 8 s, simulation
+       9 s, 0.3 GB)
+   * - gal_rrec
+     - ``make synth SYNTH_TOP=gal_rrec``, RTL of 97c0f8b
+     - 4 of 4 (4)
+     - passes (compile 11 s, simulation 11 s, 0.7 GB)
+   * - gal_crc
+     - ``make synth SYNTH_TOP=gal_crc``, RTL of 97c0f8b
+     - 4 of 4 (4)
+     - fails, ``crc_srch_verdict.aborted`` (port bit 182) is X in all 64
+       cycles (compile 16 s, simulation 15 s, 1.0 GB)
+   * - gal_cons
+     - ``make synth SYNTH_TOP=gal_cons``, RTL of ffce205
+     - 8 of 8 (8)
+     - fails, ``cons_srch_code_rsp.valid_code`` and ``cons_enc_mask.last``
+       (port bit 0 of each) are X in all 64 cycles (compile 25 s, simulation
+       9 s, 0.7 GB)
+   * - gal_enc
+     - ``make synth SYNTH_TOP=gal_enc``, RTL of ffce205
+     - 11 of 11 (18)
+     - fails, ``enc_dma_wr_beat.last`` (port bit 0) is X in all 64 cycles
+       (compile 18 s, simulation 15 s, 1.0 GB)
+   * - gal_sort
+     - ``make synth SYNTH_TOP=gal_sort``, RTL of ffce205
+     - 3 of 2 (10)
+     - passes (compile 6 s, simulation 5 s, 0.4 GB)
+   * - gal_tree
+     - ``make synth SYNTH_TOP=gal_tree``, RTL of 49e6989
+     - 16 of 16 (16)
+     - fails, ``tree_node_llr_first`` and ``tree_node_llr_last`` are X in
+       all 64 cycles (compile 315 s, simulation 121 s, 7.3 GB)
+   * - gal_node
+     - ``make synth SYNTH_TOP=gal_node``, RTL of 14a356a
+     - 40 of 8 (40)
+     - fails, ``node_crc_bits.decode_last`` (port bit 0) is X in all 64
+       cycles (compile 75 s, simulation 79 s, 5.1 GB)
+   * - gal_node
+     - synthesis of ``make pnr UNIT=gal_node`` at ``list2-n128``, RTL of
+       14a356a
+     - 16 of 8 (16)
+     - fails, ``node_crc_bits.decode_last`` (port bit 0) is X in all 64
+       cycles (compile 9 s, simulation 9 s, 0.6 GB)
+
+gal_dma's four read streams leave through stores without reset that keep
+``last`` and ``err`` with the data: the output FIFO of each channel in
+gal_dma_rd for the three beat ports, and the register slice of gal_dma_pack
+for ``dma_rrec_llr``. Their valid outputs are reset, and the bits are X until
+the first beat has passed, the same pattern that ``m_axi_wlast`` had before
+gal_dma_wr gated it with its valid.
+
+gal_crc's verdict leaves through the data store of a FIFO in gal_crc_out,
+which has no reset, so ``crc_srch_verdict.aborted`` is X until the first
+verdict. ``crc_srch_verdict_valid`` is reset, and gal_srch_hit reads the
+field from its own copy of a verdict that it has taken.
+
+gal_cons sends ``cons_srch_code_rsp`` from the last register of
+gal_cons_params' pipeline and ``cons_enc_mask`` from a register slice, and
+neither store has a reset, so ``valid_code`` and ``last`` are X until the
+first response and the first mask beat. Both valid outputs are reset.
+
+gal_enc's write beats leave through the FIFO at the end of gal_enc_out, whose
+data store has no reset, so ``enc_dma_wr_beat.last`` is X until the first
+beat while ``enc_dma_wr_beat_valid`` is reset.
+
+gal_tree drives ``tree_node_llr_first`` and ``tree_node_llr_last`` straight
+from the second-stage registers of gal_tree_fg, which load with the stage's
+valid and have no reset, so both outputs are X until the first beat. Both are
+one-bit outputs and would have failed under the earlier rule as well.
+``tree_node_llr_valid`` is reset, and gal_node samples the two bits only when
+it accepts a beat.
+
+gal_node keeps ``node_crc_bits.decode_last`` with the rest of the node bits
+in a register without reset that loads when a node's bits leave, so the bit
+is X until the first node ends. ``node_crc_bits_valid`` is reset, and gal_crc
+reads none of the ``size``, ``bit_base`` and ``decode_last`` fields, because it
+takes them from the info mask and the end event. The X therefore reaches no
+logic, but the field's name makes it a control bit and the check fails.
+
+The gal_tree and gal_node netlists were made from the tree before the
+package's second abandonment threshold, which changed only
+``gal_srch_job_t``, and their port layouts are the same in both trees.
+
+Before struct fields were counted, a control output was every one-bit output
+and every output named ``*_abort``. The synthesized netlists of gal_dma,
+gal_host, gal_sort, gal_enc, gal_rrec, gal_cons, gal_crc and gal_srch of
+earlier trees passed under that rule.
+
+gal_dma's ``m_axi_wlast`` is the ``last`` bit of the W channel's register
+slice, and each ``*_wr_rsp_err`` is the head of a client's response FIFO.
+Neither store is reset, so both held X until the first beat or response
+passed through them. gal_dma_wr now drives each of these outputs as the AND
+of its valid and the stored bit, so it is 0 after reset and the data stores
+stay without reset. The final netlist of gal_dma's layout is of the RTL
+before this change and still fails.
+
+Whole design
+~~~~~~~~~~~~
+
+``make gate-reset UNIT=gal_top`` runs the same check on the ten unit netlists
+and gal_top's own netlist from ``make synth-top``. ``make gate-decode`` builds
+the top-level testbench in Verilator around the same netlists with the
+platform's RVT cell models and the macro models of ``rtl/common/macros``, and
+runs one test (``GATE_TEST``, ``decode_latency`` unless given), which decodes
+one N = 512, L = 8 frame against the C model. ``dv/gate/gate_top.py`` wraps
+gal_top's netlist in a gal_top that copies out the internal nets the
+testbench reads, rebuilt from their bits where the flattened netlist split
+them, and replaces the testbench's cover module with an empty one, because
+its cover points name RTL nets. The bound checkers of ``dv/chk`` are left
+out for the same reason.
+
+Neither target has completed. Both were run once on the ten unit netlists
+above and gal_top's own netlist, with ``GATE_MEMORY=8``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Tool
+     - Result
+   * - ``make gate-reset UNIT=gal_top``
+     - iverilog
+     - killed by the system for lack of memory at 7.7 GB after 164 s, before
+       the 8 GiB limit
+   * - ``make gate-decode-build``
+     - Verilator
+     - out of memory at the 8 GiB limit after 178 s of verilation, before
+       any C++ was written
+
+So neither compile time, nor peak memory, nor simulation speed of the whole
+design is known. From the units, iverilog takes about 9.6 KB per cell
+(7.3 GB for gal_tree's 758,091 cells and 5.1 GB for gal_node's 577,025),
+about 17 GB for 1.8 million cells, and vvp simulated the 68 cycles of
+gal_tree's check in 121 s. Icarus cannot run the DECODE test instead of
+Verilator, because Icarus 13 rejects ``import "DPI-C"``, by which the
+testbench calls the C model, and the unpacked structs of
+``dv/tb/gal_tb_pkg.sv``.
+
 CI time
 -------
 

@@ -113,8 +113,8 @@ stages still run.
 | `test-builds` | the unit tests of the layout units at their layout builds, not part of `test` or CI |
 | `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, detailed routing onward from a kept global route, and the table row of a finished run |
 | `synth-top [SYNTH_KEEP=<modules>]` | whole-design timing at the slow corner from the unit netlists and gal_top's own netlist, with the cells and area of every unit |
-| `gate-reset UNIT=<module>` | a unit's synthesized or routed netlist (for gal_top, the netlists of `synth-top`) in Icarus from X through reset, failing on any control output that is not 0 or 1 |
-| `gate-decode [GATE_TEST=<test>]` | one top-level test, `decode_latency` unless given, on the netlists of `synth-top` in Verilator |
+| `gate-reset UNIT=<module> [GATE_SOURCE=<build folder>]` | a unit's synthesized or routed netlist (for gal_top, the netlists of `synth-top`) in Icarus from X through reset, failing on any control bit that is not 0 or 1, struct fields included |
+| `gate-decode [GATE_TEST=<test>]`, `gate-decode-build` | one top-level test, `decode_latency` unless given, on the netlists of `synth-top` in Verilator, and the build of its model alone, so that the compile can be held under a lock |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
 ccache, Icarus Verilog, the OpenROAD flow, Python 3 with NumPy and py3gpp
@@ -380,15 +380,33 @@ and `dv/formal/known_failures.txt`.
 - The list-step stages of `syn/timing.tcl` search with every leaf of a unit
   as start or end point, which takes more than an hour for gal_node alone
   and holds up `make synth` of the two large units.
+- `make gate-reset` fails on six units, each on flags that travel with the
+  data of a port through a register or FIFO store without reset and are X
+  until the first transfer, while the port's valid is reset:
+  `node_crc_bits.decode_last` of gal_node (at full size and at `list2-n128`),
+  `tree_node_llr_first` and `tree_node_llr_last` of gal_tree,
+  `crc_srch_verdict.aborted` of gal_crc, `cons_srch_code_rsp.valid_code` and
+  `cons_enc_mask.last` of gal_cons, `enc_dma_wr_beat.last` of gal_enc, and
+  `last` and `err` of gal_dma's three read-beat ports and of `dma_rrec_llr`.
+  The receivers of the gal_node, gal_tree and gal_crc bits use them only with
+  a transfer (gal_crc does not read `decode_last` at all). The receivers of
+  the others have not been read. The requirement asks for every control
+  output to be known after reset either way. The check counts the valid,
+  last, error and status fields of struct ports as control bits
+  (Verification chapter, section Gate level), and the gal_dma, gal_crc,
+  gal_cons, gal_enc and gal_node failures are found only under that rule.
+  gal_host, gal_srch, gal_rrec and gal_sort pass. The check is not part of
+  `make test`.
 - The whole design has not run at gate level. `make gate-reset UNIT=gal_top`
-  and `make gate-decode` (the DECODE test `decode_latency` in Verilator) take
-  the netlists of `make synth-top`, which are not complete, so neither was
-  run and their compile time, memory and speed on 1.8 million cells are not
-  known. `make gate-reset` passes on the synthesized netlists of gal_host,
-  gal_dma, gal_sort, gal_enc, gal_rrec, gal_cons, gal_srch and gal_crc of
-  this tree. gal_tree and gal_node have not been checked. The check counts an output as control only if it is one
-  bit wide or named `*_abort`, so a valid or last bit inside a struct port
-  is counted as data. It is not part of `make test`.
+  was killed by the system for lack of memory at 7.7 GB after 164 s in
+  iverilog, and `make gate-decode-build` ran out of its 8 GiB limit
+  (`GATE_MEMORY=8`) after 178 s of verilation, so the DECODE test
+  `decode_latency` has not run on the netlists and the whole design's compile
+  time, memory and speed are not known. iverilog needed 7.3 GB to compile
+  gal_tree's 758,091 cells (`gate-reset UNIT=gal_tree`, 315 s), about 9.6 KB
+  per cell, so the 1.8 million cells would need about 17 GB. Icarus cannot
+  run the top-level testbench in any case, because it rejects
+  `import "DPI-C"` and the testbench's unpacked structs.
 - Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer
   flip-flops with their enable multiplexers (ASAP7 has no enable flip-flop)
   and the two 512-bit read selections, and the project has no clock-gate
