@@ -46,9 +46,12 @@ that covers the finding, or says plainly that none exists yet.
        in both seeds. ``make test-top-noise`` and ``make test-top``
        (noise_time) measure the share on the RTL from LLRs resident to the
        verdict at E = 432, 864 and 1,728 with the default threshold. The
-       200 frames per level of ``make test-top-noise`` meet the target, and
-       the 24 of ``make test-top`` miss it at E = 1,728 (a listed known
-       issue).
+       200 frames per level of ``make test-top-noise`` and the 24 of
+       ``make test-top`` meet the target. ``make test-top-search-noise``
+       measures it in a blind search, where the front end is hidden, and
+       meets it at 41.4%, 42.4% and 44.5% over 200 hypotheses per level.
+       Its short form in ``make test-top`` (search_noise_time) misses it at
+       level 16 (a listed known issue).
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform
