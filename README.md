@@ -328,6 +328,7 @@ units large and the smaller builds that were tried.
 | gal_dma | routed | +59 / +805 ps | +52 / +15 ps | 0 | 0 | 28,071 and 2 macros | 9,208 um2 | 47.5% | `pnr UNIT=gal_dma` (138 minutes, 8.4 GB) |
 | gal_srch | detailed routing, stopped twice for memory | +105 ps at WC after global routing, no hold violation after the clock tree. The first run was stopped in the second pass with 5,132 violations at 8.9 GB, and a second run from the same global route (`pnr-route`) at 70% of the first pass with 2,184 violations at 8.6 GB, both to give memory to other runs | | | | | | | `pnr UNIT=gal_srch`, then `pnr-route UNIT=gal_srch` |
 | gal_sort | detailed routing, first pass, stopped at 50% of it with 3,477 violations and 8.3 GB | +114 ps at WC after global routing, no setup violation after the clock tree | no violation after the clock tree | | | | | 50% (4,522 um2 of cells) | `pnr UNIT=gal_sort`, RTL before gal_sort_core |
+| gal_host | detailed routing, second pass, stopped at 20% of it with 10,883 violations and 11.5 GB, after 8,613 at the end of the first pass | +260 ps at WC after the clock tree, +215 ps after global routing | | | | 35,167 | | 45% | `pnr UNIT=gal_host` (stopped after 3 hours 17 minutes on a machine shared with synthesis runs) |
 
 gal_dma was laid out from the tree before gal_dma_rd's two per-channel
 strobes were moved out of its bookkeeping register block, a change of form
