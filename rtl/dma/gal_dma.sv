@@ -215,16 +215,17 @@ module gal_dma
   assign rd_out_ready[DMA_RD_SRCH] = srch_dma_rd_beat_ready;
   assign rd_out_ready[DMA_RD_ENC] = enc_dma_rd_beat_ready;
 
+  // the output fifos keep last and err without reset, so both are gated with the valid
   always_comb begin
     dma_host_rd_beat.data = rd_out_beat[DMA_RD_HOST].data;
-    dma_host_rd_beat.last = rd_out_beat[DMA_RD_HOST].last;
-    dma_host_rd_beat.err  = rd_out_beat[DMA_RD_HOST].err;
+    dma_host_rd_beat.last = dma_host_rd_beat_valid && rd_out_beat[DMA_RD_HOST].last;
+    dma_host_rd_beat.err  = dma_host_rd_beat_valid && rd_out_beat[DMA_RD_HOST].err;
     dma_srch_rd_beat.data = rd_out_beat[DMA_RD_SRCH].data;
-    dma_srch_rd_beat.last = rd_out_beat[DMA_RD_SRCH].last;
-    dma_srch_rd_beat.err  = rd_out_beat[DMA_RD_SRCH].err;
+    dma_srch_rd_beat.last = dma_srch_rd_beat_valid && rd_out_beat[DMA_RD_SRCH].last;
+    dma_srch_rd_beat.err  = dma_srch_rd_beat_valid && rd_out_beat[DMA_RD_SRCH].err;
     dma_enc_rd_beat.data  = rd_out_beat[DMA_RD_ENC].data;
-    dma_enc_rd_beat.last  = rd_out_beat[DMA_RD_ENC].last;
-    dma_enc_rd_beat.err   = rd_out_beat[DMA_RD_ENC].err;
+    dma_enc_rd_beat.last  = dma_enc_rd_beat_valid && rd_out_beat[DMA_RD_ENC].last;
+    dma_enc_rd_beat.err   = dma_enc_rd_beat_valid && rd_out_beat[DMA_RD_ENC].err;
     for (int channel = 0; channel < DMA_RD_GATHER; channel++) begin
       unused_rd_out_lanes[channel] = rd_out_beat[channel].lanes;
     end

@@ -32,6 +32,7 @@ module gal_dma_pack
   logic                               consume;
   logic                               slice_ready;
   gal_llr_beat_t                      emit_beat;
+  gal_llr_beat_t                      slice_beat;
 
   // llr lanes
   always_comb begin
@@ -129,7 +130,14 @@ module gal_dma_pack
       .in_data  (emit_beat),
       .out_valid(out_valid),
       .out_ready(out_ready),
-      .out_data (out_beat)
+      .out_data (slice_beat)
   );
+
+  // the slice keeps last and err without reset, so both are gated with the valid
+  always_comb begin
+    out_beat      = slice_beat;
+    out_beat.last = out_valid && slice_beat.last;
+    out_beat.err  = out_valid && slice_beat.err;
+  end
 
 endmodule
