@@ -30,6 +30,7 @@ module gal_crc_out
   logic [CrcChunkW-1:0] chunk_q;
   logic [CrcChunkW-1:0] chunk_last;
   gal_verdict_t verdict_q;
+  gal_verdict_t verdict_head;
   logic verdict_push;
   logic verdict_push_ready;
 
@@ -147,8 +148,14 @@ module gal_crc_out
       .push_data (verdict_q),
       .pop_valid (crc_srch_verdict_valid),
       .pop_ready (srch_crc_verdict_ready),
-      .pop_data  (crc_srch_verdict),
+      .pop_data  (verdict_head),
       .count     (verdict_count)
   );
+
+  // the fifo store has no reset, so aborted is gated with the valid
+  always_comb begin
+    crc_srch_verdict         = verdict_head;
+    crc_srch_verdict.aborted = crc_srch_verdict_valid && verdict_head.aborted;
+  end
 
 endmodule
