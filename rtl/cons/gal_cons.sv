@@ -100,6 +100,7 @@ module gal_cons
   logic [EncMaskBeat-1:0] rank_beat_pc;
   logic mask_in_ready;
   gal_enc_mask_beat_t mask_beat;
+  gal_enc_mask_beat_t mask_out;
 
   logic pi_busy;
   logic sched_done;
@@ -275,8 +276,14 @@ module gal_cons
       .in_data  (mask_beat),
       .out_valid(cons_enc_mask_valid),
       .out_ready(enc_cons_mask_ready),
-      .out_data (cons_enc_mask)
+      .out_data (mask_out)
   );
+
+  // the slice keeps last without reset, so it is gated with the valid
+  always_comb begin
+    cons_enc_mask      = mask_out;
+    cons_enc_mask.last = cons_enc_mask_valid && mask_out.last;
+  end
 
   // interleaver table and schedule of the buffer being built
   gal_cons_pi u_pi (

@@ -54,7 +54,9 @@ module gal_cons_params
   logic punct_rate_s3;
 
   logic valid_s4;
-  gal_code_rsp_t rsp_s4;
+  logic [LogNW-1:0] n_log2_s4;
+  gal_rm_mode_e mode_s4;
+  logic valid_code_s4;
 
   logic [LenW-1:0] k_times16;
   logic [LenW-1:0] half_times9;
@@ -141,19 +143,28 @@ module gal_cons_params
   // rate-matching mode
   always_ff @(posedge clk) begin
     if (advance && valid_s3) begin
-      rsp_s4.n_log2 <= n_log2_s3;
-      rsp_s4.valid_code <= fits_s3;
+      n_log2_s4 <= n_log2_s3;
       if (LenW'(e_s3) >= (LenW'(1) << n_log2_s3)) begin
-        rsp_s4.mode <= RM_REPETITION;
+        mode_s4 <= RM_REPETITION;
       end else if (punct_rate_s3) begin
-        rsp_s4.mode <= RM_PUNCTURING;
+        mode_s4 <= RM_PUNCTURING;
       end else begin
-        rsp_s4.mode <= RM_SHORTENING;
+        mode_s4 <= RM_SHORTENING;
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_code_s4 <= 1'b0;
+    end else if (advance && valid_s3) begin
+      valid_code_s4 <= fits_s3;
+    end
+  end
+
   assign cons_srch_code_rsp_valid = valid_s4;
-  assign cons_srch_code_rsp = rsp_s4;
+  assign cons_srch_code_rsp.n_log2 = n_log2_s4;
+  assign cons_srch_code_rsp.mode = mode_s4;
+  assign cons_srch_code_rsp.valid_code = valid_code_s4;
 
 endmodule
