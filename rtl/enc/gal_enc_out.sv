@@ -235,6 +235,7 @@ module gal_enc_out
   logic push_valid;
   logic push_ready;
   gal_dma_wr_beat_t push_beat;
+  gal_dma_wr_beat_t fifo_beat;
   logic [$clog2(FifoDepth+1)-1:0] unused_fifo_count;
 
   assign abort_hit = host_enc_abort[job_q.ring];
@@ -795,9 +796,15 @@ module gal_enc_out
       .push_data (push_beat),
       .pop_valid (enc_dma_wr_beat_valid),
       .pop_ready (dma_enc_wr_beat_ready),
-      .pop_data  (enc_dma_wr_beat),
+      .pop_data  (fifo_beat),
       .count     (unused_fifo_count)
   );
+
+  // the fifo store has no reset, so last is gated with the valid
+  always_comb begin
+    enc_dma_wr_beat      = fifo_beat;
+    enc_dma_wr_beat.last = enc_dma_wr_beat_valid && fifo_beat.last;
+  end
 
   assign job_ready = job_ready_q;
   assign evt_ready = evt_ready_q;
