@@ -238,16 +238,20 @@ module gal_tree_fg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
+      s2_first_q <= 1'b0;
+      s2_last_q  <= 1'b0;
     end else begin
       s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_first_q <= s1_op_q.first_beat;
+        s2_last_q  <= s1_op_q.last_beat;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
       s2_to_node_q <= s1_op_q.to_node;
-      s2_first_q <= s1_op_q.first_beat;
-      s2_last_q <= s1_op_q.last_beat;
       out_q <= out;
     end
   end
