@@ -606,6 +606,11 @@ module gal_node
   end
 
   logic bits_valid_q;
+  logic [ListMax-1:0][NodeMax-1:0] bits_u_q;
+  logic [NodeMax-1:0] bits_info_mask_q;
+  logic [NodeLogMax:0] bits_size_q;
+  logic [DecLogNMax-1:0] bits_base_q;
+  logic bits_decode_last_q;
 
   assign node_tree_x_valid = x_out_q;
   always_comb begin
@@ -617,24 +622,32 @@ module gal_node
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bits_valid_q <= 1'b0;
+      bits_decode_last_q <= 1'b0;
     end else begin
       bits_valid_q <= x_out_q;
+      if (x_out_q) begin
+        bits_decode_last_q <= cmd_q.decode_last;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (x_out_q) begin
       for (int slot = 0; slot < ListMax; slot++) begin
-        node_crc_bits.u[slot] <= polar_transform(x_q[slot]);
+        bits_u_q[slot] <= polar_transform(x_q[slot]);
       end
-      node_crc_bits.info_mask <= info_mask;
-      node_crc_bits.size <= (cmd_q.level > LogNW'(NodeLogMax))
+      bits_info_mask_q <= info_mask;
+      bits_size_q <= (cmd_q.level > LogNW'(NodeLogMax))
           ? (NodeLogMax + 1)'(NodeMax) : (NodeLogMax + 1)'(1 << cmd_q.level);
-      node_crc_bits.bit_base <= cmd_q.bit_base;
-      node_crc_bits.decode_last <= cmd_q.decode_last;
+      bits_base_q <= cmd_q.bit_base;
     end
   end
 
+  assign node_crc_bits.u = bits_u_q;
+  assign node_crc_bits.info_mask = bits_info_mask_q;
+  assign node_crc_bits.size = bits_size_q;
+  assign node_crc_bits.bit_base = bits_base_q;
+  assign node_crc_bits.decode_last = bits_decode_last_q;
   assign node_crc_bits_valid = bits_valid_q;
   assign node_tree_bits_valid = bits_valid_q;
   assign node_tree_busy = (state_q == NODE_WAIT) || (state_q == NODE_NEXT) || (state_q == NODE_OUT)
