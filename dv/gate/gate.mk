@@ -7,12 +7,14 @@ GATE_UNIT_NETLISTS = $(foreach unit,$(SYNTH_UNITS),$(abspath \
   $(GATE_SOURCE)/synth/$(unit))/results/asap7/$(unit)/base/1_2_yosys.v)
 GATE_SHELL = $(abspath $(GATE_SOURCE)/synth-top/$(TOP))/$(TOP).v
 
-# the final netlist of the unit's layout, else the netlist of its layout's or its own synthesis.
-# gal_top is run on the unit netlists and its own netlist from make synth-top
+# the final netlist of the unit's layout, else the netlist of its layout's or its own synthesis,
+# at LAYOUT_BUILD when given. gal_top is run on the unit netlists and its own netlist from
+# make synth-top
+GATE_SYNTH = $(abspath $(GATE_SOURCE)/synth/$(UNIT)$(if $(LAYOUT_BUILD),-$(LAYOUT_BUILD)))
 GATE_NETLIST ?= $(if $(filter $(TOP),$(UNIT)),$(GATE_UNIT_NETLISTS) $(GATE_SHELL),$(firstword \
   $(wildcard $(GATE_PNR)/results/asap7/$(UNIT)/base/6_final.v \
   $(GATE_PNR)/results/asap7/$(UNIT)/base/1_2_yosys.v \
-  $(abspath $(GATE_SOURCE)/synth/$(UNIT))/results/asap7/$(UNIT)/base/1_2_yosys.v)))
+  $(GATE_SYNTH)/results/asap7/$(UNIT)/base/1_2_yosys.v)))
 
 # the file list that port types are read from, of the tree that the netlists were made from
 GATE_RTL ?= $(RTL_F)
