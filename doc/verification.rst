@@ -379,10 +379,13 @@ Gate level
 ``make gate-reset UNIT=<module>`` runs a unit's ASAP7 netlist in Icarus
 Verilog from X through reset. It takes the final netlist of the unit's layout
 (``6_final.v`` in ``build/pnr/<module>``), else the synthesized netlist of that
-run, else that of ``make synth SYNTH_TOP=<module>``. ``GATE_NETLIST=<file>``
-names another netlist, and ``GATE_SOURCE=<folder>`` takes the netlists from
-the build folder of another tree. A missing netlist fails the target, and so
-do a compile error and a simulation that does not finish.
+run, else that of ``make synth SYNTH_TOP=<module>``. With
+``LAYOUT_BUILD=<build>`` the last is the netlist of ``make synth
+SYNTH_TOP=<module> LAYOUT_BUILD=<build>`` (``build/synth/<module>-<build>``).
+``GATE_NETLIST=<file>`` names another netlist, and ``GATE_SOURCE=<folder>``
+takes the netlists from the build folder of another tree. A missing netlist
+fails the target, and so do a compile error and a simulation that does not
+finish.
 
 ``dv/gate/gate_reset.py`` reads the unit's port list from the netlist and
 writes a testbench that holds ``rst_n`` low for four clock cycles with every
@@ -444,32 +447,25 @@ column gives the control fields and outputs with their bits.
      - 19 of 19 (26)
      - passes (compile 9 s, simulation 12 s, 0.4 GB)
    * - gal_dma
-     - ``make synth SYNTH_TOP=gal_dma``, RTL of 97c0f8b
+     - ``make synth SYNTH_TOP=gal_dma``, RTL of 7d7b7ee
      - 34 of 30 (34)
-     - fails, ``last`` and ``err`` of ``dma_host_rd_beat``,
-       ``dma_srch_rd_beat``, ``dma_enc_rd_beat`` and ``dma_rrec_llr`` (port
-       bits 1 and 0 of each) are X in all 64 cycles (compile 8 s, simulation
-       9 s, 0.3 GB)
+     - passes (compile 4 s, simulation 5 s, 0.3 GB)
    * - gal_rrec
      - ``make synth SYNTH_TOP=gal_rrec``, RTL of 97c0f8b
      - 4 of 4 (4)
      - passes (compile 11 s, simulation 11 s, 0.7 GB)
    * - gal_crc
-     - ``make synth SYNTH_TOP=gal_crc``, RTL of 97c0f8b
+     - ``make synth SYNTH_TOP=gal_crc``, RTL of 9c0f126
      - 4 of 4 (4)
-     - fails, ``crc_srch_verdict.aborted`` (port bit 182) is X in all 64
-       cycles (compile 16 s, simulation 15 s, 1.0 GB)
+     - passes (compile 30 s, simulation 33 s, 1.2 GB)
    * - gal_cons
-     - ``make synth SYNTH_TOP=gal_cons``, RTL of ffce205
+     - ``make synth SYNTH_TOP=gal_cons``, RTL of 471c376
      - 8 of 8 (8)
-     - fails, ``cons_srch_code_rsp.valid_code`` and ``cons_enc_mask.last``
-       (port bit 0 of each) are X in all 64 cycles (compile 25 s, simulation
-       9 s, 0.7 GB)
+     - passes (compile 44 s, simulation 14 s, 0.7 GB)
    * - gal_enc
-     - ``make synth SYNTH_TOP=gal_enc``, RTL of ffce205
+     - ``make synth SYNTH_TOP=gal_enc``, RTL of cc13170
      - 11 of 11 (18)
-     - fails, ``enc_dma_wr_beat.last`` (port bit 0) is X in all 64 cycles
-       (compile 18 s, simulation 15 s, 1.0 GB)
+     - passes (compile 17 s, simulation 15 s, 1.0 GB)
    * - gal_sort
      - ``make synth SYNTH_TOP=gal_sort``, RTL of ffce205
      - 3 of 2 (10)
@@ -479,6 +475,11 @@ column gives the control fields and outputs with their bits.
      - 16 of 16 (16)
      - fails, ``tree_node_llr_first`` and ``tree_node_llr_last`` are X in
        all 64 cycles (compile 315 s, simulation 121 s, 7.3 GB)
+   * - gal_tree
+     - ``make synth SYNTH_TOP=gal_tree LAYOUT_BUILD=list2-n128``, RTL of
+       5c0a4fa
+     - 16 of 16 (16)
+     - passes (compile 6 s, simulation 5 s, 0.4 GB)
    * - gal_node
      - ``make synth SYNTH_TOP=gal_node``, RTL of 14a356a
      - 40 of 8 (40)
@@ -490,43 +491,76 @@ column gives the control fields and outputs with their bits.
      - 16 of 8 (16)
      - fails, ``node_crc_bits.decode_last`` (port bit 0) is X in all 64
        cycles (compile 9 s, simulation 9 s, 0.6 GB)
+   * - gal_node
+     - ``make synth SYNTH_TOP=gal_node LAYOUT_BUILD=list2-n128``, RTL of
+       b105f43
+     - 16 of 8 (16)
+     - passes (compile 10 s, simulation 9 s, 0.6 GB)
 
-gal_dma's four read streams leave through stores without reset that keep
-``last`` and ``err`` with the data: the output FIFO of each channel in
-gal_dma_rd for the three beat ports, and the register slice of gal_dma_pack
-for ``dma_rrec_llr``. Their valid outputs are reset, and the bits are X until
-the first beat has passed, the same pattern that ``m_axi_wlast`` had before
-gal_dma_wr gated it with its valid.
+Six units failed on flags that leave with the data of a port through a
+store without reset, so they were X until the first transfer while the
+port's valid was reset. Each of these flags is now 0 after reset. A flag
+that comes from a plain register has that register reset. A flag that comes
+from a FIFO data store or a register slice, which keep no reset, leaves as
+the AND of the stored bit and the port's valid, as gal_dma_wr does for
+``m_axi_wlast``.
 
-gal_crc's verdict leaves through the data store of a FIFO in gal_crc_out,
-which has no reset, so ``crc_srch_verdict.aborted`` is X until the first
-verdict. ``crc_srch_verdict_valid`` is reset, and gal_srch_hit reads the
-field from its own copy of a verdict that it has taken.
+.. list-table::
+   :header-rows: 1
 
-gal_cons sends ``cons_srch_code_rsp`` from the last register of
-gal_cons_params' pipeline and ``cons_enc_mask`` from a register slice, and
-neither store has a reset, so ``valid_code`` and ``last`` are X until the
-first response and the first mask beat. Both valid outputs are reset.
+   * - Unit
+     - Output bits
+     - Source
+     - Change
+   * - gal_dma
+     - ``last`` and ``err`` of ``dma_host_rd_beat``, ``dma_srch_rd_beat``
+       and ``dma_enc_rd_beat``
+     - output FIFO of each channel in gal_dma_rd
+     - AND with the valid in gal_dma
+   * - gal_dma
+     - ``last`` and ``err`` of ``dma_rrec_llr``
+     - register slice of gal_dma_pack
+     - AND with the valid in gal_dma_pack
+   * - gal_crc
+     - ``crc_srch_verdict.aborted``
+     - verdict FIFO of gal_crc_out
+     - AND with the valid in gal_crc_out
+   * - gal_cons
+     - ``cons_srch_code_rsp.valid_code``
+     - last pipeline register of gal_cons_params
+     - register reset
+   * - gal_cons
+     - ``cons_enc_mask.last``
+     - mask register slice of gal_cons
+     - AND with the valid in gal_cons
+   * - gal_enc
+     - ``enc_dma_wr_beat.last``
+     - beat FIFO of gal_enc_out
+     - AND with the valid in gal_enc_out
+   * - gal_tree
+     - ``tree_node_llr_first`` and ``tree_node_llr_last``
+     - second-stage registers of gal_tree_fg
+     - registers reset
+   * - gal_node
+     - ``node_crc_bits.decode_last``
+     - node-bits register of gal_node
+     - bit held in a register of its own with reset, the data fields
+       stay without reset
 
-gal_enc's write beats leave through the FIFO at the end of gal_enc_out, whose
-data store has no reset, so ``enc_dma_wr_beat.last`` is X until the first
-beat while ``enc_dma_wr_beat_valid`` is reset.
+Each AND adds one gate between a flip-flop and an output port. The
+synthesized units keep this setup slack on their output paths: 743 ps in
+gal_dma, 866 ps in gal_crc, 757 ps in gal_cons and 772 ps in gal_enc
+(``make synth SYNTH_TOP=<module>``). A transfer carries the same flags as
+before, and ``make test-dma``, ``make test-crc``, ``make test-cons``,
+``make test-enc`` and ``make test-engine`` pass.
 
-gal_tree drives ``tree_node_llr_first`` and ``tree_node_llr_last`` straight
-from the second-stage registers of gal_tree_fg, which load with the stage's
-valid and have no reset, so both outputs are X until the first beat. Both are
-one-bit outputs and would have failed under the earlier rule as well.
-``tree_node_llr_valid`` is reset, and gal_node samples the two bits only when
-it accepts a beat.
+gal_tree and gal_node were checked after the change at ``list2-n128`` only
+(``make synth SYNTH_TOP=<module> LAYOUT_BUILD=list2-n128``, then ``make
+gate-reset UNIT=<module> LAYOUT_BUILD=list2-n128``), because their
+full-size synthesis takes an hour or more. Their full-size rows and the row
+of gal_node's layout are of the RTL before the change.
 
-gal_node keeps ``node_crc_bits.decode_last`` with the rest of the node bits
-in a register without reset that loads when a node's bits leave, so the bit
-is X until the first node ends. ``node_crc_bits_valid`` is reset, and gal_crc
-reads none of the ``size``, ``bit_base`` and ``decode_last`` fields, because it
-takes them from the info mask and the end event. The X therefore reaches no
-logic, but the field's name makes it a control bit and the check fails.
-
-The gal_tree and gal_node netlists were made from the tree before the
+The earlier gal_tree and gal_node netlists were made from the tree before the
 package's second abandonment threshold, which changed only
 ``gal_srch_job_t``, and their port layouts are the same in both trees.
 

@@ -113,7 +113,7 @@ stages still run.
 | `test-builds` | the unit tests of the layout units at their layout builds, not part of `test` or CI |
 | `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc`, detailed routing onward from a kept global route, and the table row of a finished run |
 | `synth-top [SYNTH_KEEP=<modules>]` | whole-design timing at the slow corner from the unit netlists and gal_top's own netlist, with the cells and area of every unit |
-| `gate-reset UNIT=<module> [GATE_SOURCE=<build folder>]` | a unit's synthesized or routed netlist (for gal_top, the netlists of `synth-top`) in Icarus from X through reset, failing on any control bit that is not 0 or 1, struct fields included |
+| `gate-reset UNIT=<module> [LAYOUT_BUILD=<build>] [GATE_SOURCE=<build folder>]` | a unit's synthesized or routed netlist (for gal_top, the netlists of `synth-top`) in Icarus from X through reset, failing on any control bit that is not 0 or 1, struct fields included |
 | `gate-decode [GATE_TEST=<test>]`, `gate-decode-build` | one top-level test, `decode_latency` unless given, on the netlists of `synth-top` in Verilator, and the build of its model alone, so that the compile can be held under a lock |
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy,
@@ -331,9 +331,10 @@ units large and the smaller builds that were tried.
 
 gal_dma was laid out from the tree before gal_dma_rd's two per-channel
 strobes were moved out of its bookkeeping register block, a change of form
-with the same logic, and before its `m_axi_wlast` and write-response errors
-were held at 0 with their valid. An earlier gal_sort run at 30% utilization
-was stopped at 9.4 GB at 20% of its first pass. No other unit has been run.
+with the same logic, and before its `m_axi_wlast`, write-response errors and
+read-beat `last` and `err` bits were held at 0 with their valid. An earlier
+gal_sort run at 30% utilization was stopped at 9.4 GB at 20% of its first
+pass. No other unit has been run.
 
 ## Known issues
 
@@ -380,22 +381,18 @@ and `dv/formal/known_failures.txt`.
 - The list-step stages of `syn/timing.tcl` search with every leaf of a unit
   as start or end point, which takes more than an hour for gal_node alone
   and holds up `make synth` of the two large units.
-- `make gate-reset` fails on six units, each on flags that travel with the
-  data of a port through a register or FIFO store without reset and are X
-  until the first transfer, while the port's valid is reset:
-  `node_crc_bits.decode_last` of gal_node (at full size and at `list2-n128`),
-  `tree_node_llr_first` and `tree_node_llr_last` of gal_tree,
-  `crc_srch_verdict.aborted` of gal_crc, `cons_srch_code_rsp.valid_code` and
-  `cons_enc_mask.last` of gal_cons, `enc_dma_wr_beat.last` of gal_enc, and
-  `last` and `err` of gal_dma's three read-beat ports and of `dma_rrec_llr`.
-  The receivers of the gal_node, gal_tree and gal_crc bits use them only with
-  a transfer (gal_crc does not read `decode_last` at all). The receivers of
-  the others have not been read. The requirement asks for every control
-  output to be known after reset either way. The check counts the valid,
-  last, error and status fields of struct ports as control bits
-  (Verification chapter, section Gate level), and the gal_dma, gal_crc,
-  gal_cons, gal_enc and gal_node failures are found only under that rule.
-  gal_host, gal_srch, gal_rrec and gal_sort pass. The check is not part of
+- `make gate-reset` passes on the synthesized netlists of gal_host,
+  gal_srch, gal_rrec, gal_sort, gal_dma, gal_crc, gal_cons and gal_enc
+  (`make synth SYNTH_TOP=<module>`, then `make gate-reset UNIT=<module>`),
+  and on those of gal_tree and gal_node at `list2-n128` (`make synth
+  SYNTH_TOP=<module> LAYOUT_BUILD=list2-n128`, then `make gate-reset
+  UNIT=<module> LAYOUT_BUILD=list2-n128`). gal_tree and gal_node have not
+  been synthesized at full size since gal_tree's LLR-beat flags and gal_node's
+  `node_crc_bits.decode_last` were reset. Their full-size netlists and the
+  synthesis of gal_node's layout are of earlier RTL and fail on those flags.
+  The final netlist of gal_dma's layout is of earlier RTL too. The check
+  counts the valid, last, error and status fields of struct ports as
+  control bits (Verification chapter, section Gate level) and is not part of
   `make test`.
 - The whole design has not run at gate level. `make gate-reset UNIT=gal_top`
   was killed by the system for lack of memory at 7.7 GB after 164 s in
