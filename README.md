@@ -403,33 +403,43 @@ and `dv/formal/known_failures.txt`.
   queue stores group counts and ranks (up to 928 flip-flops) that could be
   derived after the queue, at the cost of the popcount in the sequencer's
   path, and its 1,344 decided-bit row flip-flops stay outside the RAM
-  wrapper because all eight slots write a row in the same cycle. gal_enc's
+  wrapper because all eight slots write a row in the same cycle. gal_crc
+  forms both sides of the abandonment rule for all eight slots after every
+  survivor map, so that the stop test only selects the winner's, which
+  takes its stop pulse 3 cycles earlier and costs about 24,800 cells (123,663 in all, `synth SYNTH_TOP=gal_crc`). gal_enc's
   1,024-bit buffer select, sub-block interleaver and lane crossbar stay, and
   its 1,024-bit frozen mask is in flip-flops because the RAM wrapper maps
   only arrays over 4,096 bits to macros.
-- Layout: one unit (gal_dma) is routed. gal_sort's second run, at 50%
-  utilization, reached 50% of its first detailed-routing pass with 3,477
-  violations and 8.3 GB and was stopped because it could not end in time,
-  with +114 ps of setup slack after global routing. Its first run, at 30%,
+- Layout: one unit (gal_dma) is routed. gal_host, at full size, reached
+  the second pass of detailed routing, with 8,613 violations at the end of
+  the first and 10,883 at 20% of the second, at 11.5 GB, and was stopped
+  after 3 hours 17 minutes, with +215 ps of setup slack after global
+  routing. gal_sort's second run, at 50% utilization, reached 50% of its
+  first detailed-routing pass with 3,477 violations and 8.3 GB and was
+  stopped, with +114 ps after global routing, and its first run, at 30%,
   was stopped at 9.4 GB. The router's memory follows the wire of stage 1,
   which compares all 32 metrics pairwise straight from the ports, so each of
   the 384 metric bits drives 31 comparators. Registering those bits first,
   or splitting the compare over a stage, has not been tried. gal_srch was
-  stopped twice in detailed routing, and gal_host has not been run. No unit
-  has been laid out at its layout build. gal_cons (56,990 cells at
-  `enc-n256`), gal_node (64,406 at `list2-n128`) and gal_enc (70,845 at
-  `enc-n256`) stay past 40,000 cells at their builds. gal_cons grows to
-  67,595 cells at encoder and decoder N of 128, where its schedule RAM is
-  built from flip-flops, gal_node does not elaborate at a list size of 1,
-  and gal_enc's load stage (23,184 cells) takes nothing from a base size.
-  gal_enc has not been synthesized at a smaller encoder N. The unit tests at
-  the layout builds (`test-builds`) have run target by target and pass,
-  except three runs of test-engine at `list2-n128`: abandon keeps too few
-  decodes at N = 128 on both seeds, and abort seed 1 fails
-  `a_abort_reported`, because gal_tree_exec does not record an abort that
-  comes while it drains after the last node. gal_crc's close test and its
-  abandon boundary cases are left out at `list2-n64` (the Verification
-  chapter gives the counts).
+  stopped twice in detailed routing. Every run shared the machine with
+  synthesis runs and builds. gal_cons (56,990 cells at `enc-n256`),
+  gal_node (64,406 at `list2-n128`) and gal_enc (70,845 at `enc-n256`)
+  stay past 40,000 cells at their builds. gal_cons grows to 67,595 cells at
+  encoder and decoder N of 128, where its schedule RAM is built from
+  flip-flops, gal_node does not elaborate at a list size of 1, and gal_enc's
+  load stage (23,184 cells) takes nothing from a base size. gal_enc has not
+  been synthesized at a smaller encoder N. gal_crc's build `list2-n64` was
+  38,175 cells before the abandonment rule formed both sides for every slot
+  and has not been synthesized since. The unit tests at the layout builds
+  (`test-builds`) have run target by target and pass, except test-engine's
+  abandon test at `list2-n128`, which keeps too few decodes at N = 128 on
+  both seeds. gal_crc's close test and its abandon boundary cases are left
+  out at `list2-n64` (the Verification chapter gives the counts).
+- `make test-top-3000` (3,000 quantized AWGN DECODE frames against the
+  model) last ran on the tree before the engine's shorter start, between-node
+  and stop costs and before the second abandonment threshold. Those changes
+  keep every decision bit-true and pass every other top-level and engine
+  test against the model, but the 3,000-frame run has not been repeated.
 - Proofs: the gal_sort slot and selection checks are proved only on two
   small instances of its core, L = 2 with 8 candidates and L = 4 with 16
   candidates and 4-bit metrics. At L = 4 they rest on a chain of lemma tasks
