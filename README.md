@@ -8,9 +8,9 @@ AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
 Version 0.9. The release criteria are not met yet: one unit (gal_dma) has a
-routed layout, the whole design has not been timed from its unit netlists,
-and the noise-only decode time in a blind search misses its target at
-aggregation level 4 (see the known issues).
+routed layout, the whole design has not run at gate level, and the short CI
+form of the noise-only decode time in a blind search misses its target at
+aggregation level 16 (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -171,7 +171,7 @@ figures). A run on an idle two-core machine has not been made.
 | decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 367 cycles, 45 list steps | `test-engine` (bench) |
 | the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 440 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 454 from the last LLR beat to the result write, 505 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
-| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,104 hits, 896 misses, 34,834 checks), 788 of them decoded with the default abandonment threshold | `test-top-3000` |
+| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,116 hits, 884 misses, 34,930 checks), 788 of them decoded with the default abandonment thresholds 0x55005600, on the tree before the reset changes of the control flags | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
 | blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 12,668 cycles with memory latency 1, 12,494 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 6,602 and 7,985. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
 | noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 41.4%, 42.4% and 44.5% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level (41.7%, 43.0% and 46.0% by SEARCH job cycles), no noise hit, every DCI found. The engine waited for the front end after 71 of 187 noise ends at level 16 (1,101 cycles in all) and never at levels 4 and 8 | `test-top-search-noise` |
@@ -223,55 +223,50 @@ report, or a negative slack.
 | gal_srch | +282 ps | ring abort input through gal_srch_hit to the job hit count | 31,075 | 4,477 | gal_srch_hit 13,829 cells (2,145 um2), gal_srch_cand 6,723 cells (899 um2) | `synth SYNTH_TOP=gal_srch`, RTL of 627edb6 |
 | gal_rrec | +474 ps | root row read address to the first slot register | 67,947 | 9,083 | one module with no parts below it (root buffer flip-flops with their enables, the 16-way read selection) | `synth SYNTH_TOP=gal_rrec`, RTL of 264b2a6 |
 | gal_cons | +758 ps | read row register of the schedule RAM to the schedule read data port | 66,202 | 10,956 | gal_cons_rank 27,630 cells (3,909 um2), gal_cons_pi 27,130 cells (3,269 um2) | `synth SYNTH_TOP=gal_cons`, RTL of 49e6989 |
-| gal_tree | +290 ps | operation register of gal_tree_fg's first stage to a word of LLR stage memory 6 | 764,650 | 87,246 | gal_tree_fg 681,339 cells (78,093 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | `synth SYNTH_TOP=gal_tree`, RTL of 49e6989 |
+| gal_tree | +31 ps or more (whole design) | not timed alone. At RTL of 70e3f6e it gave +290 ps alone, from the operation register of gal_tree_fg's first stage to a word of LLR stage memory 6 | 790,910 | 89,792 | gal_tree_fg 707,491 cells (80,630 um2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um2) | `synth SYNTH_TOP=gal_tree`, RTL of 66a4d3b |
 | gal_node | +31 ps | magnitude registers of gal_node_prep through the 32-lane compare, its popcount and the flip-list selection to the lane tables of gal_node_spc | 577,025 | 67,641 | eight gal_node_prep of 28,656 cells (3,385 um2) each, eight gal_node_rep of 17,802 cells (2,160 um2) each | `synth SYNTH_TOP=gal_node`, RTL of 14a356a |
 | gal_sort | +363 ps | candidate input to the stage-1 beat counts | 37,080 | 4,580 | gal_sort_core, which holds every cell | `synth SYNTH_TOP=gal_sort`, RTL of 14a356a |
-| gal_crc | +261 ps | read pointer of the event queue through the event head to a chunk register of gal_crc_col | 98,820 | 11,963 | gal_crc_path 43,521 cells (5,212 um2), the event queue 15,915 cells (2,357 um2) | `synth SYNTH_TOP=gal_crc`, RTL of 49e6989 |
+| gal_crc | +235 ps | to a chunk register of gal_crc_col | 123,663 | 15,001 | gal_crc_path 68,648 cells (8,290 um2) with both sides of the abandonment rule for every slot, the event queue 15,915 cells (2,357 um2) | `synth SYNTH_TOP=gal_crc`, RTL of ffce205 |
 | gal_enc | +518 ps | inside gal_enc_out | 95,830 | 11,787 | gal_enc_out 36,718 cells (4,155 um2), gal_enc_load 23,184 cells (2,884 um2) | `synth SYNTH_TOP=gal_enc`, RTL of 8a9da34 |
-| gal_top | | | 5 | 1 | the reset synchronizer and its ties | `synth-top`, RTL of 97c0f8b |
-| total | +31 ps (`synth-top`) | the gal_node path above | 1,801,689 | 217,231 | | |
+| gal_top | | | 5 | 1 | the reset synchronizer and its ties | `synth-top`, RTL of ffce205 |
+| total | +31 ps (`synth-top`) | the gal_node path above | 1,852,792 | 222,815 | | |
 
-Every netlist is of the RTL of the main branch at 70e3f6e. The RTL column names the
-last commit that changed the unit's sources, and the commits after it change
-only the threshold field of `gal_srch_job_t` in `gal_pkg`, which gal_srch
-alone uses. The netlists of gal_host, gal_srch, gal_tree and gal_node were
-built in one tree and the other six in another, from the same RTL. The
-changed units are timed in these rows: gal_srch with the next hypothesis
-offered at the engine's end event and the early refill of a buffer pair,
-gal_cons with the kept schedule, and gal_crc with the abandonment test of
-gal_crc_abandon (a multiply in the selection cycle, a 4-operand sum and a
-compare that sets the stop pulse). The test is not near the limit. Its products reach
-their registers with +481 ps, the 4-operand sum with +568 ps, and the
-registered stop pulse `crc_tree_stop` with +752 ps, all alone in gal_crc.
+The RTL column names the last commit that changed each unit's sources.
+gal_tree and gal_crc were synthesized from the tree with the engine's
+shorter start, between-node and stop costs, the other eight from the tree
+before it (70e3f6e), whose RTL of those units is the same apart from the
+later reset changes below. `make synth-top` prints, for every netlist, which
+of its sources differ in the tree that runs it. Since these runs, gal_dma,
+gal_crc, gal_cons and gal_enc gate a flag of an output port with its valid
+(one AND gate before the port), gal_tree_fg resets its first and last
+registers, gal_node resets its `decode_last` register and gal_tree_exec
+records an abort while it drains. Those netlists were synthesized again
+alone (`make synth SYNTH_TOP=<module>`, gal_tree and gal_node at
+`list2-n128`) but not timed in the whole design. The rule test of
+gal_crc_abandon is not near the limit in the earlier form of the rule
+(products +481 ps, the 4-operand sum +568 ps and the registered stop pulse
+`crc_tree_stop` +752 ps, alone in gal_crc).
 
-gal_tree and gal_crc changed after these runs: gal_tree issues a node's
-first f/g step with the previous node's last survivors, reads the root rows
-a cycle ahead and reads the partial sums in the second f/g stage, and
-gal_crc_abandon forms both sides of the rule for every slot behind a node's
-survivor map. gal_crc alone with that change (`synth SYNTH_TOP=gal_crc`,
-RTL of 945ac03) gave +264 ps, 123,837 cells and 15,026 um2, with
-gal_crc_path at 68,648 cells (8,290 um2).
-
-`make synth-top SYNTH_KEEP=<all ten units>`, run in the second tree with the
-first tree's four unit folders linked into its `build/synth`, linked
-1,801,689 cells, the sum of the units' own reports and gal_top's 5
-cells, and took 397 s with 6.0 GB at most. The worst setup slack is +31 ps
-with no negative slack, at the gal_node path above, so no path between units
-is worse than the units alone. The worst path that crosses a unit boundary is
-+278 ps, from the current schedule record register of gal_tree_exec through
-the node command to the sign group registers of gal_node_prep, in all eight
-paths. An earlier run of the same netlists was killed at 6.6 GB, when the
-machine ran out of memory while the script listed all leaf cells at once.
-The script now walks them one at a time.
+`make synth-top SYNTH_KEEP=<all ten units>`, with the unit folders of three
+trees linked into one `build/synth`, linked 1,852,792 cells, the sum of the
+units' own reports and gal_top's 5 cells, and took 446 s with 6.1 GB at
+most. The worst setup slack is +31 ps with no negative slack, at the
+gal_node path above, so no path between units is worse than the units
+alone. The worst path that crosses a unit boundary is +300 ps, from the
+current schedule record register of gal_tree_exec through the node command
+to the sign group registers of gal_node_prep, in all eight paths. The same
+run on the netlists of 70e3f6e gave +31 ps and +278 ps on 1,801,689 cells.
+An earlier run of those netlists was killed at 6.6 GB, when the machine ran
+out of memory while the script listed all leaf cells at once. The script
+now walks them one at a time.
 
 The modules of gal_node's eight paths are synthesized once and instanced
 eight times (`syn/share_paths.tcl`), which takes its synthesis from 68 to
 about 12 minutes without changing what is timed. gal_tree's synthesis took
-1 h 39 min in Yosys with 2.4 GB at most on a loaded machine. Most of the
-timing step of `make synth` goes to the list-step stages below: gal_node's
-took more than an hour, and gal_tree's had not ended when these figures were
-taken, so its rows below are from its earlier run. Its worst slack alone
-above is from the same report, which prints it first.
+about 1 h 30 min in Yosys with 2.6 GB at most on a loaded machine. Most of
+the timing step of `make synth` goes to the list-step stages below: gal_node's
+took more than an hour, and gal_tree's was stopped before it ended, so its
+rows below are from an earlier run.
 
 The list-step loop, stage by stage, as `syn/timing.tcl` prints it for each
 unit timed alone (a port stage includes the 500 ps port delay):
@@ -435,11 +430,6 @@ and `dv/formal/known_failures.txt`.
   abandon test at `list2-n128`, which keeps too few decodes at N = 128 on
   both seeds. gal_crc's close test and its abandon boundary cases are left
   out at `list2-n64` (the Verification chapter gives the counts).
-- `make test-top-3000` (3,000 quantized AWGN DECODE frames against the
-  model) last ran on the tree before the engine's shorter start, between-node
-  and stop costs and before the second abandonment threshold. Those changes
-  keep every decision bit-true and pass every other top-level and engine
-  test against the model, but the 3,000-frame run has not been repeated.
 - Proofs: the gal_sort slot and selection checks are proved only on two
   small instances of its core, L = 2 with 8 candidates and L = 4 with 16
   candidates and 4-bit metrics. At L = 4 they rest on a chain of lemma tasks
