@@ -257,7 +257,7 @@ The detailed router on three threads left 6,622 violations after its first
 pass (43 min) and 766 after its second (21 min), then 438, 23, 6 and 6, and
 none after the stubborn-tile pass. Its peak was the run's memory figure.
 
-The other units have not been routed. Their figures are from the stage logs.
+No other unit has been routed. The figures of the runs below are from their stage logs.
 
 .. list-table::
    :header-rows: 1
@@ -289,6 +289,23 @@ The other units have not been routed. Their figures are from the stage logs.
        8.3 GB after 40 minutes, and the run was stopped there, because it
        could not end before the machine was needed for a CI run
      - ``pnr UNIT=gal_sort``
+   * - gal_host
+     - detailed routing, second pass
+     - at full size (35,167 cells). Setup slack +260 ps at WC after the
+       clock tree and +215 ps after global routing. The first pass of
+       detailed routing took 47 minutes and left 8,613 violations, and the
+       second reached 20% with 10,883 at 11.5 GB. Stopped after 3 hours
+       17 minutes on a machine shared with synthesis runs, because it could
+       not end before the CI run
+     - ``pnr UNIT=gal_host``
+   * - gal_rrec
+     - detailed routing, second pass
+     - at ``n128`` (23,258 cells). Setup slack +278 ps at WC after the
+       clock tree and +228 ps after global routing. The first pass of
+       detailed routing took 27 minutes and left 7,604 violations at 7.2 GB.
+       Stopped at the start of the second pass to free the machine for the
+       CI run
+     - ``pnr UNIT=gal_rrec``
 
 gal_sort detailed routing
 -------------------------

@@ -324,6 +324,7 @@ units large and the smaller builds that were tried.
 | gal_srch | detailed routing, stopped twice for memory | +105 ps at WC after global routing, no hold violation after the clock tree. The first run was stopped in the second pass with 5,132 violations at 8.9 GB, and a second run from the same global route (`pnr-route`) at 70% of the first pass with 2,184 violations at 8.6 GB, both to give memory to other runs | | | | | | | `pnr UNIT=gal_srch`, then `pnr-route UNIT=gal_srch` |
 | gal_sort | detailed routing, first pass, stopped at 50% of it with 3,477 violations and 8.3 GB | +114 ps at WC after global routing, no setup violation after the clock tree | no violation after the clock tree | | | | | 50% (4,522 um2 of cells) | `pnr UNIT=gal_sort`, RTL before gal_sort_core |
 | gal_host | detailed routing, second pass, stopped at 20% of it with 10,883 violations and 11.5 GB, after 8,613 at the end of the first pass | +260 ps at WC after the clock tree, +215 ps after global routing | | | | 35,167 | | 45% | `pnr UNIT=gal_host` (stopped after 3 hours 17 minutes on a machine shared with synthesis runs) |
+| gal_rrec at `n128` | detailed routing, second pass just started, with 7,604 violations at the end of the first, at 7.2 GB, stopped to free the machine for the CI run | +278 ps at WC after the clock tree, +228 ps after global routing | | | | 23,258 | | 45% | `pnr UNIT=gal_rrec` (stopped after 1 hour 27 minutes) |
 
 gal_dma was laid out from the tree before gal_dma_rd's two per-channel
 strobes were moved out of its bookkeeping register block, a change of form
@@ -409,7 +410,9 @@ and `dv/formal/known_failures.txt`.
   the second pass of detailed routing, with 8,613 violations at the end of
   the first and 10,883 at 20% of the second, at 11.5 GB, and was stopped
   after 3 hours 17 minutes, with +215 ps of setup slack after global
-  routing. gal_sort's second run, at 50% utilization, reached 50% of its
+  routing. gal_rrec at `n128` (23,258 cells) ended the first pass with
+  7,604 violations and was stopped at the start of the second, with +228 ps
+  after global routing. gal_sort's second run, at 50% utilization, reached 50% of its
   first detailed-routing pass with 3,477 violations and 8.3 GB and was
   stopped, with +114 ps after global routing, and its first run, at 30%,
   was stopped at 9.4 GB. The router's memory follows the wire of stage 1,
