@@ -129,17 +129,17 @@ taken from elsewhere, so there is no fixtures folder.
 
 The last full `.ci/run` of this tree was made on all eight cores of an
 otherwise idle machine (empty HOME, fresh clone, cold build folder). It
-passed in 1,261 s (21 minutes): test 483 passed and 0 failed with
-`top.noise_time` and `top.search_noise_time` listed, coverage passed, formal
-18 passed with the two gal_sort tasks at L = 4 listed, mutants-eqy proved 6
-of 6, and mutants killed 32 of 38 rows with the other 6 proved equivalent.
-Its stages took, in wall and processor time: test 1,152 s and 3,896 s,
-mutants 1,182 s and 3,711 s, formal 1,257 s and 1,262 s, lint 888 s and
-294 s, elab 639 s and 260 s, mutants-eqy 272 s and 317 s, about 9,740 s in
-all. Two earlier runs shared the machine with other builds. The one on six
-cores, of the tree before gal_srch's cover depth was raised from 24 to 26,
-took 1,583 s and failed only in that cover task. The one on two cores is in
-the table below beside it.
+passed in 1,169 s (19.5 minutes): test 494 passed and 0 failed with
+`top.search_noise_time` listed, coverage passed, formal 26 passed with none
+listed, mutants-eqy proved 6 of 6, and mutants killed 32 of 38 rows with the
+other 6 proved equivalent. Its stages took, in wall and processor time: test
+1,132 s and 7,083 s, mutants 1,112 s and 3,359 s, formal 1,166 s and
+1,183 s, lint 852 s and 273 s, elab 664 s and 259 s, mutants-eqy 267 s and
+305 s, about 12,470 s in all. The run before it, of the same tree with one
+coverage exclusion pointing a line too early, took 1,236 s and failed only
+in coverage. The test stage's processor time has grown from 3,896 s in the
+run of the previous tree, and the cause has not been traced. The two-core
+runs below are of an older tree.
 
 | stage | wall, 6 cores | processor, 6 cores | wall, 2 cores | processor, 2 cores |
 |---|---|---|---|---|
@@ -187,7 +187,7 @@ figures). A run on an idle two-core machine has not been made.
 | the same at the top level, E from 1,024 to 8,192, no memory latency | at most 600 cycles | 89 to 282 cycles | `test-top` (encode_latency) |
 | encoder output at E = 8,192 | 32 coded bits per cycle (plan) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
 | reads in flight on one large gather | 8 | 8 at memory latency 0, 40 and 100 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
-| line and branch coverage per unit | at least 90% | lines 96.9% to 100% (gal_cons lowest, where the functions that build the reliability tables run only at elaboration), branch arms 97.2% to 100% in every unit, every cover point hit | `coverage` |
+| line and branch coverage per unit | at least 90% | lines 97.0% to 100% (gal_cons lowest, where the functions that build the reliability tables run only at elaboration), branch arms 94.9% (gal_tree) to 100% in every unit, every cover point hit | `coverage` |
 
 ### Synthesis
 
@@ -448,7 +448,9 @@ and `dv/formal/known_failures.txt`.
   at least 6), which a pipeline change could break.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
-- CI time: the two-core run is over the 100-minute limit. It was stopped
+- CI time: the two-core run is over the 100-minute limit, and the last
+  eight-core run used about 12,470 s of processor time, more than two cores
+  give in 100 minutes. It was stopped
   after 110 minutes in the mutant rows, on a machine that other builds were
   using, with its test stage at 79 minutes and formal at 83 minutes side by
   side. The mutant rows now run only the test runs that execute their line,
