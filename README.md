@@ -448,17 +448,12 @@ and `dv/formal/known_failures.txt`.
   at least 6), which a pipeline change could break.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
-- CI time: the two-core run is over the 100-minute limit, and the last
-  eight-core run used about 12,470 s of processor time, more than two cores
-  give in 100 minutes. It was stopped
-  after 110 minutes in the mutant rows, on a machine that other builds were
-  using, with its test stage at 79 minutes and formal at 83 minutes side by
-  side. The mutant rows now run only the test runs that execute their line,
-  four surviving rows are proved by Yosys scripts instead of eqy (1,740 s of
-  processor time down to 306 s), and the proofs are bounded by processor
-  time. The test stage was not cut: its single steps add up to about
-  2,500 s of processor time, and the measured stage took 3,875 s on two
-  cores and 7,160 s on six, so most of the rest is the cost of parallel
-  compiles on a loaded machine. The last full run on eight idle cores took
-  21 minutes and about 9,740 s of processor time, against the aim of about
-  9,000 s, and a two-core run on an idle machine has not been made.
+- CI time: a two-core run is over the 100-minute limit. The last
+  eight-core run (19.5 minutes) used about 12,470 s of processor time, more
+  than two cores give in 100 minutes, and its test stage alone took 7,083 s.
+  The one two-core run, of an older tree on a machine that other builds
+  were using, was stopped after 110 minutes in the mutant rows, with its
+  test stage at 79 minutes and formal at 83 minutes side by side. The test
+  stage's single steps added up to about 2,500 s of processor time in the
+  previous tree, so most of the rest is the cost of parallel compiles, and
+  a two-core run on an idle machine has not been made.
