@@ -8,7 +8,8 @@ AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
 Version 0.9. The release criteria are not met yet: one unit (gal_dma) has a
-routed layout, the whole design has not run at gate level, and the short CI
+routed layout, the whole design has not run a top-level test at gate
+level, and the short CI
 form of the noise-only decode time in a blind search misses its target at
 aggregation level 16 (see the known issues).
 
@@ -380,16 +381,18 @@ and `dv/formal/known_failures.txt`.
   counts the valid, last, error and status fields of struct ports as
   control bits (Verification chapter, section Gate level) and is not part of
   `make test`.
-- The whole design has not run at gate level. `make gate-reset UNIT=gal_top`
-  was killed by the system for lack of memory at 7.7 GB after 164 s in
-  iverilog, and `make gate-decode-build` ran out of its 8 GiB limit
-  (`GATE_MEMORY=8`) after 178 s of verilation, so the DECODE test
-  `decode_latency` has not run on the netlists and the whole design's compile
-  time, memory and speed are not known. iverilog needed 7.3 GB to compile
-  gal_tree's 758,091 cells (`gate-reset UNIT=gal_tree`, 315 s), about 9.6 KB
-  per cell, so the 1.8 million cells would need about 17 GB. Icarus cannot
-  run the top-level testbench in any case, because it rejects
-  `import "DPI-C"` and the testbench's unpacked structs.
+- The whole design has not run a top-level test at gate level. `make
+  gate-reset UNIT=gal_top GATE_MEMORY=20` passed on the ten unit netlists of
+  `make synth-top` and gal_top's own netlist (14 control fields of 14
+  outputs known for 64 cycles after reset, 11.5 minutes, 18.3 GB in
+  iverilog), after a run capped at 8 GB was killed at 7.7 GB. Four of those
+  unit netlists (gal_dma, gal_crc, gal_cons, gal_enc) are of the RTL before
+  their flags were gated with their valid. `make gate-decode-build` ran out
+  of its 8 GiB limit after 178 s of verilation, so the DECODE test
+  `decode_latency` has not run on the netlists. Verilator took about 30 KB
+  per cell on gal_host, some 55 GB for the whole design, more than this
+  machine has. Icarus cannot run the top-level testbench, because it
+  rejects `import "DPI-C"` and the testbench's unpacked structs.
 - Area: gal_rrec is 67,947 cells, most of them its 8,192 root-buffer
   flip-flops with their enable multiplexers (ASAP7 has no enable flip-flop)
   and the two 512-bit read selections, and the project has no clock-gate
