@@ -501,8 +501,9 @@ package gal_pkg;
   localparam int unsigned EncKW = 10;
   localparam int unsigned EncChunks = EncNMax / EncMaskBeat;
   localparam int unsigned EncChunkW = (EncChunks > 1) ? $clog2(EncChunks) : 1;
-  localparam int unsigned EncSegBeats = 8;
-  localparam int unsigned EncSegBeatW = 3;
+  // a segment holds fewer payload bits than its N, so it takes at most N / 128 beats
+  localparam int unsigned EncSegBeats = (EncNMax / AxiDataW > 2) ? EncNMax / AxiDataW : 2;
+  localparam int unsigned EncSegBeatW = $clog2(EncSegBeats);
   localparam int unsigned EncRowsMax = 128;
   localparam int unsigned EncRowW = 8;
   localparam int unsigned EncLanes = 32;

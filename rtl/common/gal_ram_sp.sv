@@ -1,3 +1,6 @@
+`ifndef GAL_MACRO_BITS_MIN
+`define GAL_MACRO_BITS_MIN 4096
+`endif
 module gal_ram_sp #(
     parameter  int unsigned Width = 8,
     parameter  int unsigned Depth = 64,
@@ -11,8 +14,9 @@ module gal_ram_sp #(
     output logic [Width-1:0] rdata
 );
 
-  // arrays past this size go to macros in the ASAP7 build, as the flow refuses larger memories
-  localparam int unsigned MacroBitsMin = 4096;
+  // Arrays past this size go to macros in the ASAP7 build, as the flow refuses larger memories.
+  // A layout build lowers it so that its smaller memories stay on the macros of the full size.
+  localparam int unsigned MacroBitsMin = `GAL_MACRO_BITS_MIN;
 `ifdef GAL_ASAP7_MACROS
   localparam bit MacroBuild = 1'b1;
 `else

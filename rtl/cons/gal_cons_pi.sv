@@ -16,6 +16,7 @@ module gal_cons_pi
   localparam int unsigned Rows = (DciKMax + Lanes - 1) / Lanes;
   localparam int unsigned RowW = 6;
   localparam int unsigned ShiftW = $clog2(Lanes + 1);
+  localparam int unsigned EntryW = $clog2(CrcKMax);
 
   logic buffer_q;
   logic [DciKW-1:0] drop_q;
@@ -25,15 +26,15 @@ module gal_cons_pi
   logic [Lanes-1:0][DciKW-1:0] pattern_s1;
   logic valid_s2;
   logic [Lanes-1:0] keep_s2;
-  logic [Lanes-1:0][DciKW-1:0] value_s2;
-  logic [Lanes-1:0][DciKW-1:0] kept_s3;
+  logic [Lanes-1:0][EntryW-1:0] value_s2;
+  logic [Lanes-1:0][EntryW-1:0] kept_s3;
   logic [Lanes:1] shift_s3;
   logic [1:0] insert_s3;
   logic [1:0] clear_q;
-  logic [1:0][CrcKMax-1:0][DciKW-1:0] table_q;
+  logic [1:0][CrcKMax-1:0][EntryW-1:0] table_q;
 
   logic [Lanes-1:0][DciKW-1:0] rom_pattern;
-  logic [Lanes-1:0][DciKW-1:0] kept;
+  logic [Lanes-1:0][EntryW-1:0] kept;
   logic [ShiftW-1:0] kept_count;
 
   gal_cons_pi_rom u_rom (
@@ -76,7 +77,7 @@ module gal_cons_pi
     if (valid_s1) begin
       for (int l = 0; l < Lanes; l++) begin
         keep_s2[l]  <= pattern_s1[l] >= drop_q;
-        value_s2[l] <= pattern_s1[l] - drop_q;
+        value_s2[l] <= EntryW'(pattern_s1[l] - drop_q);
       end
     end
   end
@@ -133,11 +134,14 @@ module gal_cons_pi
     end
   end
 
-  // a build holds no K above its N, so the entries past it stay zero
+  // An entry is below K, so a build holds each in the bits of its own largest K. A build holds
+  // no K above its N, so the entries past it stay zero.
   always_comb begin
     cons_crc_pi = '0;
     for (int b = 0; b < 2; b++) begin
-      cons_crc_pi[b][CrcKMax-1:0] = table_q[b];
+      for (int i = 0; i < CrcKMax; i++) begin
+        cons_crc_pi[b][i] = DciKW'(table_q[b][i]);
+      end
     end
   end
 
