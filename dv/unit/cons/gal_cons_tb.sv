@@ -12,6 +12,10 @@ module gal_cons_tb;
   localparam int DirectedA[4] = '{40, 130, 135, 1};
   localparam int DirectedE[4] = '{432, 351, 321, 25};
 
+  // a repetition, a punctured and a shortened code at the N of a build below the full size
+  localparam int BuildModeA[3] = '{1, 1, DecNMax / 2 - DciCrcW};
+  localparam int BuildModeE[3] = '{DecNMax, DecNMax - 4, DecNMax - 1};
+
   typedef struct {
     int n_log2;
     int k;
@@ -513,7 +517,7 @@ module gal_cons_tb;
 
   function automatic void draw_code(output int a, output int e);
     int k;
-    a = $urandom_range(DciAMax, 1);
+    a = $urandom_range(CrcAMax, 1);
     k = a + DciCrcW;
     case ($urandom_range(
         4
@@ -577,6 +581,10 @@ module gal_cons_tb;
       end else if (i < 9) begin
         e = 108 << (i - 4);
         if (a + DciCrcW > e) a = e - DciCrcW;
+      end else if (i < 12 && DecNMax < 512) begin
+        // random codes seldom fall in every mode at a small N
+        a = BuildModeA[i-9];
+        e = BuildModeE[i-9];
       end
       run_build(1'(i), a, e, build_cycles);
       if (i == 0) bench_cycles = build_cycles;

@@ -793,6 +793,10 @@ module gal_enc_tb;
     return cases[index].segs == 2 && cases[index].n_log2 == int'(EncLogNMax);
   endfunction
 
+  function automatic int write_beats(int index);
+    return (cases[index].e_uci + int'(AxiDataW) - 1) / int'(AxiDataW);
+  endfunction
+
   initial begin
     int errors_at_start;
     int count;
@@ -802,6 +806,7 @@ module gal_enc_tb;
     int rate_id;
     int dropped;
     int phase_first;
+    int write_aborts_out;
 
     if ($value$plusargs("seed=%d", seed)) begin
     end
@@ -876,8 +881,15 @@ module gal_enc_tb;
     chosen.delete();
     foreach (cases[i]) if (big_double(i)) chosen.push_back(i);
     foreach (cases[i]) if (big_single(i)) chosen.push_back(i);
-    add_job(chosen[0], 1, STATUS_ABORTED, ABORT_AT_WRITE, 1'b0, 1'b0);
-    wait_idle("enc_abort");
+    // An abort raised during the write needs a job of more beats than the abort point. Every
+    // code of N = 128 or less has an E of at most 144, so a small build leaves these out.
+    write_aborts_out = 0;
+    if (write_beats(chosen[0]) > 2) begin
+      add_job(chosen[0], 1, STATUS_ABORTED, ABORT_AT_WRITE, 1'b0, 1'b0);
+      wait_idle("enc_abort");
+    end else begin
+      write_aborts_out++;
+    end
     add_job(chosen[1], 1, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
     wait_idle("enc_abort");
     add_job(chosen[2], 2, STATUS_ABORTED, ABORT_AT_READ, 1'b0, 1'b0);
@@ -894,14 +906,27 @@ module gal_enc_tb;
     // a two-segment job aborted while its first segment is written
     rd_beat_pct = 100;
     wr_beat_pct = 30;
-    add_job(chosen[0], 2, STATUS_ABORTED, ABORT_AT_WRITE, 1'b0, 1'b0);
+    if (write_beats(chosen[0]) > 2) begin
+      add_job(chosen[0], 2, STATUS_ABORTED, ABORT_AT_WRITE, 1'b0, 1'b0);
+    end else begin
+      write_aborts_out++;
+    end
     add_job(chosen[1], 1, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
     wait_idle("enc_abort");
     // aborts near the end of the write, when the last groups wait behind a full beat queue
     wr_beat_pct = 15;
     for (tail_beats = 2; tail_beats <= 8; tail_beats++) begin
-      add_job(chosen[2], 3, STATUS_ABORTED, ABORT_AT_TAIL, 1'b0, 1'b0);
-      wait_idle("enc_abort");
+      if (write_beats(chosen[2]) > tail_beats) begin
+        add_job(chosen[2], 3, STATUS_ABORTED, ABORT_AT_TAIL, 1'b0, 1'b0);
+        wait_idle("enc_abort");
+      end else begin
+        write_aborts_out++;
+      end
+    end
+    if (write_aborts_out != 0) begin
+      $display(
+          "enc_abort: left out %0d of 9 write aborts, its jobs write %0d and %0d beats at N = %0d",
+          write_aborts_out, write_beats(chosen[0]), write_beats(chosen[2]), EncNMax);
     end
     add_job(chosen[2], 3, STATUS_OK, ABORT_NONE, 1'b0, 1'b0);
     wait_idle("enc_abort");
@@ -1028,12 +1053,12 @@ module gal_enc_tb;
     end
 `ifdef ENC_TB_REAL_CONS
     $display(
-        "enc latency: %0d cycles worst over %0d single N=1024 jobs (job %0d, E %0d), limit %0d, with gal_cons",
-        worst, count, worst_id, cases[jobs[worst_id].case_index].e_uci, LatencyLimit);
+        "enc latency: %0d cycles worst over %0d single N=%0d jobs (job %0d, E %0d), limit %0d, with gal_cons",
+        worst, count, EncNMax, worst_id, cases[jobs[worst_id].case_index].e_uci, LatencyLimit);
 `else
     $display(
-        "enc latency: %0d cycles worst over %0d single N=1024 jobs (job %0d, E %0d), limit %0d, construction stand-in %0d cycles",
-        worst, count, worst_id, cases[jobs[worst_id].case_index].e_uci, LatencyLimit,
+        "enc latency: %0d cycles worst over %0d single N=%0d jobs (job %0d, E %0d), limit %0d, construction stand-in %0d cycles",
+        worst, count, EncNMax, worst_id, cases[jobs[worst_id].case_index].e_uci, LatencyLimit,
         ConsModelLatency);
 `endif
     if (worst < 0 || worst > LatencyLimit) begin
@@ -1044,26 +1069,33 @@ module gal_enc_tb;
 
     // coded bits into the write stream between the first and the last beat of the longest job
     errors_at_start = errors;
-    if (rate_id < 0 || !first_wr_cycle.exists(
-            rate_id
-        ) || !last_wr_cycle.exists(
-            rate_id
-        ) || last_wr_cycle[rate_id] <= first_wr_cycle[rate_id]) begin
-      $display("ERROR enc_rate: no codeword write to time");
-      errors++;
+    if (rate_id >= 0 && write_beats(jobs[rate_id].case_index) < 3) begin
+      $display("enc_rate: left out, the longest job at N = %0d writes %0d beats", EncNMax,
+               write_beats(jobs[rate_id].case_index));
+      $display("TEST enc_rate SKIP");
     end else begin
-      int bits;
-      longint span;
-      bits = cases[jobs[rate_id].case_index].e_uci - int'(AxiDataW);
-      span = last_wr_cycle[rate_id] - first_wr_cycle[rate_id];
-      $display("enc rate: E %0d, %0d bits in %0d cycles after the first beat, %0.2f bits per cycle",
-               cases[jobs[rate_id].case_index].e_uci, bits, span, real'(bits) / real'(span));
-      if (longint'(bits) < longint'(RateMin) * span) begin
-        $display("ERROR enc_rate: below %0d bits per cycle", RateMin);
+      if (rate_id < 0 || !first_wr_cycle.exists(
+              rate_id
+          ) || !last_wr_cycle.exists(
+              rate_id
+          ) || last_wr_cycle[rate_id] <= first_wr_cycle[rate_id]) begin
+        $display("ERROR enc_rate: no codeword write to time");
         errors++;
+      end else begin
+        int bits;
+        longint span;
+        bits = cases[jobs[rate_id].case_index].e_uci - int'(AxiDataW);
+        span = last_wr_cycle[rate_id] - first_wr_cycle[rate_id];
+        $display(
+            "enc rate: E %0d, %0d bits in %0d cycles after the first beat, %0.2f bits per cycle",
+            cases[jobs[rate_id].case_index].e_uci, bits, span, real'(bits) / real'(span));
+        if (longint'(bits) < longint'(RateMin) * span) begin
+          $display("ERROR enc_rate: below %0d bits per cycle", RateMin);
+          errors++;
+        end
       end
+      report("enc_rate", errors_at_start, 1);
     end
-    report("enc_rate", errors_at_start, 1);
 
     // reset in mid-traffic, then a job offered in the first cycle after the reset ends
     errors_at_start = errors;
