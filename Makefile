@@ -102,7 +102,7 @@ test:
 BUILD_TESTS_list2-n128 := test-engine
 BUILD_TESTS_list2-n64 := test-crc
 BUILD_TESTS_n128 := test-rrec
-BUILD_TESTS_enc-n256 := test-cons test-enc
+BUILD_TESTS_enc-n128 := test-cons test-enc
 
 test-builds:
 	@status=0; \

@@ -97,7 +97,9 @@ The layout builds keep ``FgWidth`` at most half of the decoder's N and
 has been tested. ``DecLogNMax`` must not exceed ``EncLogNMax``, because
 gal_cons ranks the decoder's positions from the encoder's reliability table.
 A decoder N of 64 and an encoder N of 128 are the smallest sizes that have
-been linted. At a decoder N of 128 an f/g width of 64 leaves gal_tree_psum's
+been linted, and ``enc-n128`` takes both. An encoder N of 64 does not
+elaborate, because it leaves gal_cons_rank's mask-beat index with no bits.
+At a decoder N of 128 an f/g width of 64 leaves gal_tree_psum's
 chunk select unused, which the lint rejects, so ``n128`` takes an f/g width
 of 32.
 A build clamps the code length to its own N, so it is not a product
@@ -109,9 +111,23 @@ the entries of gal_cons's interleaver table and the entries that gal_crc
 reads from it, the rows of gal_crc's column table, and the number of its
 eight-bit chunks, which in turn sets the decided-bit rows of each path.
 ``CrcAMax`` sets gal_crc's seed table and the payload positions of its output
-stage. The per-path state of gal_crc follows ``ListMax``. At full size these
-are the product's figures: K up to 164 in 21 chunks, A up to 140 and the
-whole 160-bit payload.
+stage. The per-path state of gal_crc follows ``ListMax``. The interleaver
+table holds each entry in the bits of ``CrcKMax``, because an entry is below
+K. At full size these are the product's figures: K up to 164 in 21 chunks,
+entries of 8 bits, A up to 140 and the whole 160-bit payload.
+
+gal_enc stores N / 128 beats of 128 bits for each segment of an uplink code,
+and at least two (``EncSegBeats``), because a segment holds fewer payload
+bits than its N. At full size that is the eight beats of the product.
+
+The RAM wrappers ``gal_ram_1r1w`` and ``gal_ram_sp`` map an array of more
+than 4,096 bits to macros in the ASAP7 build and build a smaller one from
+flip-flops. The define ``GAL_MACRO_BITS_MIN`` lowers that limit for a build
+whose memories shrink below it. ``enc-n128`` sets it to 1,024, which keeps
+gal_cons's schedule RAM (two buffers of 64 records of 14 bits) on a
+``fakeregfile_128x64`` macro as at full size. No other memory of gal_cons or
+gal_enc reaches 1,024 bits at this build, and the two units map the same
+memories to macros as at full size.
 
 .. list-table::
    :header-rows: 1
@@ -128,8 +144,9 @@ whole 160-bit payload.
    * - ``n128``
      - ``GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=32``
      - gal_rrec
-   * - ``enc-n256``
-     - ``GAL_ENC_LOG_N_MAX=8 GAL_DEC_LOG_N_MAX=8``
+   * - ``enc-n128``
+     - ``GAL_ENC_LOG_N_MAX=7 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16
+       GAL_NODE_MAX=16 GAL_MACRO_BITS_MIN=1024``
      - gal_cons, gal_enc
 
 Each unit but gal_tree was synthesized at its build by ``make synth
@@ -156,12 +173,12 @@ the worst setup slack at the slow corner before placement (``timing.txt``).
      - +683 ps
      - 9324cd9
    * - gal_cons
-     - ``enc-n256``
+     - ``enc-n128``
      - 66,202
-     - 56,990
-     - 8,653 um^2
-     - +626 ps
-     - 1a37162
+     - 34,492 and 1 macro
+     - 4,974 um^2
+     - +546 ps
+     - 6605082
    * - gal_tree
      - ``list2-n128``
      - 764,650
@@ -184,41 +201,56 @@ the worst setup slack at the slow corner before placement (``timing.txt``).
      - +403 ps
      - 9324cd9
    * - gal_enc
-     - ``enc-n256``
+     - ``enc-n128``
      - 95,830
-     - 70,845
-     - 8,681 um^2
-     - +612 ps
-     - 2b9943f
+     - 56,527
+     - 6,888 um^2
+     - +635 ps
+     - 6605082
 
 The gal_tree run was stopped after synthesis, before its timing step, so it
-gives no area or slack.
+gives no area or slack. The area of gal_cons includes its schedule RAM macro
+(275 um^2).
 
-gal_cons, gal_node and gal_enc stay past 40,000 cells at their builds, and
-none of the smaller builds that were tried brings them under it.
+gal_cons spends 16,726 cells at ``enc-n128`` in its reliability ranking and
+10,331 in its interleaver table, which holds K up to 64 in entries of 6 bits.
+Its schedule RAM is one ``fakeregfile_128x64`` macro. The ranking walks 16
+positions a cycle and passes 64, whatever the N, so it shrinks little with
+the encoder's N (20,277 cells at N = 256).
 
-* gal_cons holds its interleaver table (27,131 cells) for K up to 164 at any
-  N of 256 or more, and its reliability ranking (20,277) follows the
-  encoder's N. At encoder and decoder N of 128 the table holds K up to 128
-  (21,947) and the ranking shrinks to 16,542, but the unit grows to 67,595
-  cells, because its schedule RAM falls below the 4,096-bit macro limit and
-  is built from flip-flops (20,664 cells).
+gal_node and gal_enc stay past 40,000 cells at their builds, and none of the
+smaller builds that were tried brings them under it.
+
 * gal_node carries 27,721 cells in each of its two paths, of which 15,637
   rank the codewords of the repetition classes, 9,168 prepare the lane sums
   and 2,729 decode SPC nodes. These are set by the node classes (16
   codewords over 8 lanes), not by a base size. A list size of 1 does not
   elaborate, because gal_sort_core needs a candidate count that is a
   multiple of 8.
-* gal_enc spends 25,141 cells in its output stage, 23,184 in its load stage
-  and 16,063 in its assembly stage. The load stage computes both segment
-  CRCs over 128-bit beats and takes nothing from a base size. An encoder N of
-  128 has not been synthesized for it.
+* gal_enc spends 21,949 cells at ``enc-n128`` in its output stage, 14,894
+  in its assembly stage and 14,760 in its load stage. The output stage
+  writes 32 coded bits a cycle, the assembly stage fills 64 mask lanes a
+  cycle and the load stage computes both segment CRCs over 128-bit beats.
+  These widths are set by the output rate, the mask beat and the bus, not by
+  a base size, and an encoder N of 64 does not elaborate (see above).
 
 Other builds were synthesized on the way, with the same target. gal_crc was
 58,008 cells at L = 2 with N = 512 in an earlier run, and 48,785 at
 ``list2-n128`` with its sizes derived but its chunk counters one bit short.
 gal_rrec was 40,770 cells (5,452 um^2, +612 ps) at a decoder N of 256, and
 23,258 at encoder and decoder N of 128 with an f/g width of 32.
+
+gal_cons and gal_enc were synthesized at ``enc-n256`` (encoder and decoder N
+of 256) before. gal_cons was 56,990 cells there (8,653 um^2, +626 ps, RTL
+1a37162), of which 27,131 were its interleaver table of K up to 164 and
+20,277 its ranking, and gal_enc was 70,845 (8,681 um^2, +612 ps, RTL
+2b9943f), of which 25,141 were its output stage, 23,184 its load stage and
+16,063 its assembly stage. At encoder and decoder N of 128 with the 4,096-bit
+macro limit, gal_cons grew to 67,595 cells, because its schedule RAM was
+built from flip-flops (20,664 cells). An earlier run of gal_enc at
+``enc-n128``, before its segment store followed the encoder N, gave 64,646
+cells (+489 ps), 23,184 of them in the load stage with its store of eight
+beats.
 
 Runs
 ----
