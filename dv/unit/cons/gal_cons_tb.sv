@@ -711,7 +711,8 @@ module gal_cons_tb;
     $display("TEST cons_params %s", (errors == 0) ? "PASS" : "FAIL");
 
     begin
-      int errors_before = errors;
+      int errors_before;
+      errors_before = errors;
       test_builds(400);
       for (int m = 0; m < 3; m++) begin
         checks++;
@@ -768,7 +769,8 @@ module gal_cons_tb;
     end
 
     begin
-      int errors_before = errors;
+      int errors_before;
+      errors_before = errors;
       test_enc(1);
       $display("cons encoder requests %0d, longest request to last beat %0d cycles",
                enc_cases.size(), enc_cycles_max);
@@ -777,7 +779,8 @@ module gal_cons_tb;
 
     // encoder requests while builds run, then a reset in mid-build
     begin
-      int errors_before = errors;
+      int errors_before;
+      errors_before = errors;
       enc_cycles_max = 0;
       fork
         test_enc(1);
