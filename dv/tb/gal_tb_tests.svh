@@ -914,6 +914,15 @@
       "decode_full_rep_sat": test_decode_full_rep_sat();
       "decode_full_root": test_decode_full_root();
       "noise_time": test_noise_time();
+      "encode_bounds": test_encode_bounds();
+      "encode_latency_edges": test_encode_latency_edges();
+      "encode_strobes": test_encode_strobes();
+      "encode_one_write": test_encode_one_write();
+      "encode_bus_errors": test_encode_bus_errors();
+      "data_bus_errors": test_data_bus_errors();
+      "axi_rules": test_axi_rules();
+      "axi_backpressure": test_axi_backpressure();
+      "encode_abort_write": test_encode_abort_write();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

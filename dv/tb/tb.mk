@@ -32,13 +32,19 @@ TB_TESTS_SEARCH := search_bench search_bench_default search_random search_two_si
 	search_size_repeat search_cand_error search_gather_error search_abort search_reset mixed_rings \
 	search_cover search_abort_phases search_noise_time search_schedule_reuse threshold_halves
 
+# encoder edges, memory port rules and error responses
+TB_TESTS_ENC_AXI := encode_bounds encode_latency_edges encode_strobes encode_one_write \
+	encode_bus_errors data_bus_errors axi_rules axi_backpressure encode_abort_write
+
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE)
 TB_TESTS += $(TB_TESTS_DECODE_FULL) $(TB_TESTS_SEARCH)
+TB_TESTS += $(TB_TESTS_ENC_AXI)
 
 TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decode_n32.txt \
 	decode_bench.txt decode_long.txt decode_edges.txt encode_grid.txt encode_two_seg.txt \
 	encode_odd_e.txt encode_edges.txt encode_latency.txt)
 TB_CASE_FILES += $(addprefix $(TB_CASES)/,decode_full.txt decode_cover.txt decode_noise.txt)
+TB_CASE_FILES += $(addprefix $(TB_CASES)/,encode_bounds.txt encode_lat_edges.txt encode_strobes.txt)
 TB_CASE_FILES += $(TB_CASES)/search_dci.txt $(TB_CASES)/search_bench.txt $(TB_CASES)/search_twin.txt \
 	$(TB_CASES)/search_noise.txt
 
@@ -124,6 +130,21 @@ $(TB_CASES)/encode_latency.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
 	python3 dv/py/gal_cases.py encode --seed 20 --out $@ \
 	  --pairs 300 1024 300 2000 300 4096 359 8192 100 8192 64 1100
+
+# edges of the encoder's grid, each pair checked against the code it was chosen for
+ENC_BOUNDS_DEPS := dv/py/enc_bounds.py dv/py/enc_ref.py dv/py/nr_polar.py dv/py/gal_cases.py
+
+$(TB_CASES)/encode_bounds.txt: $(ENC_BOUNDS_DEPS)
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/enc_bounds.py bounds --seed 41 --out $@
+
+$(TB_CASES)/encode_lat_edges.txt: $(ENC_BOUNDS_DEPS)
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/enc_bounds.py latency --seed 42 --out $@
+
+$(TB_CASES)/encode_strobes.txt: $(ENC_BOUNDS_DEPS)
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/enc_bounds.py strobes --seed 43 --out $@
 
 $(TB_CASES)/decode_full.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
