@@ -898,6 +898,53 @@
     bus_log_check("memory port rules");
   endtask
 
+  // a search gather alone keeps eight reads in flight at a long read latency
+  task automatic test_gather_in_flight();
+    region_t region;
+    cand_t cands[$];
+    job_t job;
+    enc_job_t entry;
+    index_list_t gathers;
+    int gather_open_max = 0;
+    search_start(1'b1);
+    bus_log_start();
+    srch_load("search_dci.txt");
+    void'(load_encode_cases("encode_bounds.txt"));
+    bus_cfg.read_latency_min = 150;
+    bus_cfg.read_latency_max = 250;
+    bus_cfg.ar_ready_pct = 100;
+    region = region_noise(64);
+    for (int c = 0; c < 4; c++) cands.push_back(cand_t'{16 * c, 16});
+    void'(srch_plant(region, cands[1], 40, 4.0));
+    wait_cycles(20);
+    stats_clear();
+    submit_search(0, region, cands, srch_param(40, 0, 3, RntiMax, srch_dci[0].rnti), job);
+
+    // an encode beside it still gets its payload
+    enc_submit(1, enc_case_find(1706, 1729), 0, 1'b0, 1'b1, entry);
+    host_drain(400_000);
+    gathers = reads_in(region.base, region.base + addr_t'(64 * CceBytes) - 1);
+
+    // gather reads open when each of them is issued
+    foreach (gathers[i]) begin
+      int in_flight = 0;
+      foreach (gathers[j]) begin
+        if (read_log[gathers[j]].cycle <= read_log[gathers[i]].cycle &&
+            read_log[gathers[j]].last_cycle > read_log[gathers[i]].cycle) begin
+          in_flight++;
+        end
+      end
+      if (in_flight > gather_open_max) gather_open_max = in_flight;
+    end
+    note($sformatf("search gather of %0d reads, %0d of them in flight at most, %0d reads in all",
+                   gathers.size(), gather_open_max, reads_in_flight_max));
+    expect_equal("gather reads of four level-16 candidates", gathers.size(), 64);
+    expect_equal("gather reads in flight at once", gather_open_max, AxiReadsMax);
+    expect_equal("encode beside the gather: status", cpl_status_of(entry.job), STATUS_OK);
+    enc_check_bus(entry);
+    bus_log_check("gather in flight");
+  endtask
+
   // long stalls of one channel at a time under a mix of jobs
   bit stall_stop;
 

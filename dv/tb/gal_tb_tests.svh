@@ -923,6 +923,7 @@
       "axi_rules": test_axi_rules();
       "axi_backpressure": test_axi_backpressure();
       "encode_abort_write": test_encode_abort_write();
+      "gather_in_flight": test_gather_in_flight();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

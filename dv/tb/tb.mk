@@ -34,7 +34,8 @@ TB_TESTS_SEARCH := search_bench search_bench_default search_random search_two_si
 
 # encoder edges, memory port rules and error responses
 TB_TESTS_ENC_AXI := encode_bounds encode_latency_edges encode_strobes encode_one_write \
-	encode_bus_errors data_bus_errors axi_rules axi_backpressure encode_abort_write
+	encode_bus_errors data_bus_errors axi_rules axi_backpressure encode_abort_write \
+	gather_in_flight
 
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE)
 TB_TESTS += $(TB_TESTS_DECODE_FULL) $(TB_TESTS_SEARCH)
