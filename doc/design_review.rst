@@ -36,11 +36,13 @@ that covers the finding, or says plainly that none exists yet.
        verdict equal to the model's). ``make model-noise`` measures the
        noise-only decode time at aggregation levels 4, 8 and 16 against the
        45% target. ``make test-engine`` (engine_noise) measures the engine
-       period of noise-only decodes started back to back, with the next
-       decode taken 1 cycle after a stopped decode's end and gal_crc's
-       verdict behind it. ``make test-srch`` and ``make test-cons`` cover
-       that hand-off and the kept schedule of a repeated code, and every
-       search test of ``make test-top`` runs both. At E = 432 the engine
+       period of noise-only decodes started back to back, with gal_crc's
+       verdict behind the next decode, and prints the cycles from each stop
+       pulse to the next start. It sets no bound on either, so the 1-cycle
+       hand-off after a stopped decode is measured there but not checked.
+       ``make test-srch`` and ``make test-cons`` cover that hand-off and the
+       kept schedule of a repeated code, and every search test of ``make
+       test-top`` runs both. At E = 432 the engine
        period misses the target (45.9% and 48.0% over two seeds of 40
        frames), at E = 864 it is 45.0% and 43.8%, and at E = 1,728 it is met
        in both seeds. ``make test-top-noise`` and ``make test-top``
@@ -100,7 +102,9 @@ that covers the finding, or says plainly that none exists yet.
        assertion of gal_cons_chk in ``make test-cons``, and ``make
        test-top`` (search_two_sizes with sizes 40 and 100 at AL1, where the
        hit of size 40 must still be written, and search_random, whose lists
-       hold bad levels and candidates past the CCE count).
+       hold bad levels and candidates past the CCE count). ``make
+       test-top`` (corner_two_sizes) repeats sizes 40 and 100 at AL1 at
+       L = 1, 2 and 4.
    * - DR7
      - An abort or a read error while one buffer pair decodes and the other is
        staged leaves both pairs held, so every later decoder job waits.
@@ -114,7 +118,9 @@ that covers the finding, or says plainly that none exists yet.
        ``make test-top`` (search_abort at five phases of a SEARCH job, and
        search_abort_phases with jobs decoding, staged, held, unread and
        waiting on a hit write, each followed by clean searches with no stale
-       hit).
+       hit). ``make test-top`` (corner_abort_sizes) aborts a two-size search
+       with the default threshold at a random point at every list size, and
+       its hit records must be the first ones of the reference.
    * - DR8
      - Candidates AL8 and AL16 at CCE 0 with the DCI sent at AL16. Both are
        N=512 repetition codes and both pass, so one DCI is reported twice.
@@ -149,13 +155,13 @@ that covers the finding, or says plainly that none exists yet.
      - ``make test-cons`` fails any build over 600 cycles (168 for the
        benchmark code) and ``make test-rrec`` measures 112 cycles for an
        AL16 fill. ``make test-top`` (search_bench, search_bench_default)
-       measures the 40-hypothesis search at 14,246 cycles at threshold 0 and
-       7,982 at the default threshold with the random memory, against
-       36,000. ``make test-top`` (front_end_time) fails a DECODE of the
-       benchmark code at E = 432, 864 or 1,728 whose front end, from its
+       measures the 40-hypothesis search at 12,494 cycles at threshold 0 and
+       7,985 at the default threshold with the random memory (seed 1),
+       against 36,000. ``make test-top`` (front_end_time) fails a DECODE of
+       the benchmark code at E = 432, 864 or 1,728 whose front end, from its
        first LLR read to the decode's start request on an idle engine, takes
-       more than 600 cycles with ideal or random memory. It measured 108 to
-       198 cycles.
+       more than 600 cycles with ideal or random memory. With seed 1 it
+       measured 108 to 235 cycles.
    * - DR11
      - The whole design is far past what the layout flow routes in one run.
      - medium

@@ -55,50 +55,93 @@ of ``rst_n``. One test is selected with ``make test-top TB_TESTS=<name>``.
        payload, and every class at node sizes 8, 16 and 32 is decoded as the
        model decodes it
    * - root that is one special node
-     - ``decode_full_root``
+     - ``decode_full_root``, ``corner_zero_rule``
      - the four N = 32 codes whose schedule is one node, at every list size
        with clean, noisy, erased and equal-magnitude LLRs, give the model's
-       result
+       result. ``corner_zero_rule`` decodes them with the abandonment rule
+       on, as it decodes the other codes of ``decode_class_cover``
    * - erased LLRs
-     - ``decode_zero_llr``, ``decode_full_zero``
+     - ``decode_zero_llr``, ``decode_full_zero``, ``corner_zero_rule``
      - all-zero LLRs give the model's verdict, and a decode without a hit
-       leaves the result buffer unwritten
+       leaves the result buffer unwritten. ``corner_zero_rule`` adds the
+       default threshold at every list size, frames with a run of 10% to
+       35% of their LLRs erased, thresholds of 0x0001_0001 and
+       0xFFFF_FFFF, and a two-size search of an erased control region with
+       a candidate at every level
    * - repetition combining at saturation
-     - ``decode_rep_sat``, ``decode_full_rep_sat``
-     - codes with four or more copies of each bit, with LLRs at +31 and -32
-       and some signs flipped, give the model's verdict and metric
+     - ``decode_rep_sat``, ``decode_full_rep_sat``, ``corner_rep_order``
+     - codes with two to nineteen copies of each bit (all but one of them
+       four or more), with LLRs at +31 and -32 and some signs flipped, give
+       the model's verdict and metric. ``corner_rep_order`` takes codes
+       with seven to 32 copies whose sums saturate on one side and then
+       turn, so that the recovered LLR is right only when every addition
+       saturates in ascending order, and gives the model's verdict and
+       metric at every list size
    * - abort during a search
-     - ``search_abort``, ``search_abort_phases``
+     - ``search_abort``, ``search_abort_phases``, ``corner_abort_sizes``
      - an abort in the list fetch, gather, decode, hit write and completion
        write, and with jobs decoding, staged, held and unread, gives one
        completion per job, no hit write 16 cycles after the abort and none
-       after the completion, and exact hits in the searches that follow
+       after the completion, and exact hits in the searches that follow.
+       ``corner_abort_sizes`` aborts a two-size search with the default
+       threshold at a random point, at every list size, and its hit
+       records must be the first ones of the reference
    * - one CCE set under two sizes with a single hit
-     - ``search_two_sizes``, ``search_size_repeat``
+     - ``search_two_sizes``, ``search_size_repeat``, ``corner_two_sizes``
      - a DCI planted at one size gives one hit of that size at every level,
        including sizes 40 and 100 at AL1 where 100 does not fit, and a
        codeword that passes at both sizes, with equal metrics, gives one
-       hit of the first size
+       hit of the first size. ``search_two_sizes`` runs at L = 8 with one
+       RNTI, and ``corner_two_sizes`` at L = 1, 2 and 4 with four RNTIs,
+       with the default threshold and without
    * - reset with no traffic
-     - ``reg_access``, ``reset_first_access``
+     - ``reg_access``, ``reset_first_access``, ``corner_reset_async``
      - every register returns to its reset value, and the AXI4-Lite ready
-       outputs rise no earlier than the third edge after ``rst_n`` rises
+       outputs rise no earlier than the third edge after ``rst_n`` rises.
+       ``corner_reset_async`` also resets with a pulse shorter than a
+       cycle between two clock edges
    * - reset in mid-traffic
      - ``reset_traffic``, ``search_reset``, ``reset_quiet``,
-       ``reset_encode``
+       ``reset_encode``, ``corner_reset_async``
      - a reset with decodes and searches running, and with a two-segment
        encode in its payload read, construction, first or last codeword
        write, leaves no read or write of a job from before it, and the jobs
        of every kind that follow complete exactly. ``reset_quiet`` and
        ``reset_encode`` also hold every valid and ready output of both AXI
        ports and ``irq`` low from the reset to the edge at which the block
-       leaves it, with ``irq`` high before the reset in ``reset_quiet``
+       leaves it, with ``irq`` high before the reset in ``reset_quiet``.
+       ``corner_reset_async`` lowers ``rst_n`` between clock edges, for less
+       than a cycle or for several, and checks those outputs low before the
+       next edge
    * - access in the first cycle after reset
      - ``reset_first_access``, ``reset_traffic``, ``search_reset``,
-       ``reset_quiet``, ``reset_encode``
+       ``reset_quiet``, ``reset_encode``, ``corner_reset_async``
      - a read presented as ``rst_n`` rises returns the reset value (ID,
        JOBS_DONE, IRQ_STATUS, STATUS), and a write presented then takes
-       effect (COAL_TIMER)
+       effect (COAL_TIMER). In ``corner_reset_async`` the AXI4-Lite ready
+       outputs rise at exactly the third edge, and a read and a write
+       presented at the release or after any of the first three edges,
+       the second one being the edge at which the block leaves reset, are
+       accepted at the fourth edge and take effect
+   * - survivors are the L lowest metrics under the tie rule
+     - ``gal_sort_chk`` (``a_lowest``, ``a_rule``), in every test
+     - after each list step there are min(L, valid candidates) survivors,
+       each ahead of every candidate left out by metric and then by
+       candidate index, in slots from 0 in ascending candidate index
+   * - no frozen bit, and a codeword that re-encodes from the decisions
+     - ``gal_node_chk`` (``a_bits_consistent``), in every test
+     - for every valid path at the end of a node, the u bits outside the
+       class's information set are 0 and their polar transform equals the
+       path's codeword of the node
+   * - no hit without a full CRC and RNTI match
+     - ``gal_crc_chk`` (``a_hit_crc``, ``a_hit_rnti_left``), in every
+       test, and the hit comparison of every decode and search
+     - the winner's 24 CRC bits equal the CRC24C of its payload masked with
+       the reported RNTI, that RNTI is still in the winner's mask, and every
+       hit record of a top-level test equals the model's
+
+An assertion of a bound checker that fails stops the simulation, so the
+test ends without its result line and fails.
 
 Layout builds
 -------------

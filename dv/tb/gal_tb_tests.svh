@@ -914,6 +914,11 @@
       "decode_full_rep_sat": test_decode_full_rep_sat();
       "decode_full_root": test_decode_full_root();
       "noise_time": test_noise_time();
+      "corner_rep_order": test_corner_rep_order();
+      "corner_zero_rule": test_corner_zero_rule();
+      "corner_two_sizes": test_corner_two_sizes();
+      "corner_abort_sizes": test_corner_abort_sizes();
+      "corner_reset_async": test_corner_reset_async();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

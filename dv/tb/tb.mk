@@ -32,8 +32,13 @@ TB_TESTS_SEARCH := search_bench search_bench_default search_random search_two_si
 	search_size_repeat search_cand_error search_gather_error search_abort search_reset mixed_rings \
 	search_cover search_abort_phases search_noise_time search_schedule_reuse threshold_halves
 
+# corner cases of the decoder, the search and the reset
+TB_TESTS_CORNER := corner_rep_order corner_zero_rule corner_two_sizes corner_abort_sizes \
+	corner_reset_async
+
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE)
 TB_TESTS += $(TB_TESTS_DECODE_FULL) $(TB_TESTS_SEARCH)
+TB_TESTS += $(TB_TESTS_CORNER)
 
 TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decode_n32.txt \
 	decode_bench.txt decode_long.txt decode_edges.txt encode_grid.txt encode_two_seg.txt \
@@ -41,6 +46,7 @@ TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decod
 TB_CASE_FILES += $(addprefix $(TB_CASES)/,decode_full.txt decode_cover.txt decode_noise.txt)
 TB_CASE_FILES += $(TB_CASES)/search_dci.txt $(TB_CASES)/search_bench.txt $(TB_CASES)/search_twin.txt \
 	$(TB_CASES)/search_noise.txt
+TB_CASE_FILES += $(TB_CASES)/corner_rep.txt
 
 TEST_TARGETS += test-top
 
@@ -140,6 +146,12 @@ $(TB_CASES)/decode_cover.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 $(TB_CASES)/decode_noise.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	@mkdir -p $(TB_CASES)
 	python3 dv/py/gal_cases.py decode --list-log2 3 --seed 33 --out $@ --pairs 40 432 40 864 40 1728
+
+# repetition codes with seven to 32 copies of every bit
+$(TB_CASES)/corner_rep.txt: dv/py/gal_cases.py dv/py/nr_polar.py
+	@mkdir -p $(TB_CASES)
+	python3 dv/py/gal_cases.py decode --seed 41 --out $@ \
+	  --pairs 1 8192 7 8192 8 2048 20 4000 40 8192 64 6000 100 4096 140 8192
 
 # planted dci codewords, four fixed rntis, every level and a range of sizes
 SEARCH_SIZES := 8 20 40 41 57 70 84
