@@ -32,20 +32,20 @@ that covers the finding, or says plainly that none exists yet.
        threshold 0 never ends on the rule, and ``gal_tree_chk`` that a stop
        flushes gal_node at once and ends the decode within 8 cycles. The
        abandonment rule: ``make test-crc`` (crc_abandon,
-       crc_abandon_random) and ``make test-engine`` (engine_abandon, the RTL's
-       verdict equal to the model's). ``make model-noise`` measures the
-       noise-only decode time at aggregation levels 4, 8 and 16 against the
-       45% target. ``make test-engine`` (engine_noise) measures the engine
-       period of noise-only decodes started back to back, with gal_crc's
-       verdict behind the next decode, and prints the cycles from each stop
-       pulse to the next start. It sets no bound on either, so the 1-cycle
-       hand-off after a stopped decode is measured there but not checked.
-       ``make test-srch`` and ``make test-cons`` cover that hand-off and the
-       kept schedule of a repeated code, and every search test of ``make
-       test-top`` runs both. At E = 432 the engine
-       period misses the target (45.9% and 48.0% over two seeds of 40
-       frames), at E = 864 it is 45.0% and 43.8%, and at E = 1,728 it is met
-       in both seeds. ``make test-top-noise`` and ``make test-top``
+       crc_abandon_random), ``make test-engine`` (engine_abandon, the RTL's
+       verdict equal to the model's) and ``make test-top``
+       (corner_zero_rule, with thresholds of 0x0001_0001 and 0xFFFF_FFFF).
+       ``make model-noise`` measures the noise-only decode time at aggregation
+       levels 4, 8 and 16 against the 45% target. ``make test-engine``
+       (engine_noise) measures the engine period of noise-only decodes started
+       back to back, with gal_crc's verdict behind the next decode, and prints
+       the cycles from each stop pulse to the next start. It sets no bound on
+       either, so the 1-cycle hand-off after a stopped decode is measured there
+       but not checked. ``make test-srch`` and ``make test-cons`` cover that
+       hand-off and the kept schedule of a repeated code, and every search test
+       of ``make test-top`` runs both. At E = 432 the engine period misses the
+       target (45.9% and 48.0% over two seeds of 40 frames), at E = 864 it is
+       45.0% and 43.8%, and at E = 1,728 it is met in both seeds. ``make test-top-noise`` and ``make test-top``
        (noise_time) measure the share on the RTL from LLRs resident to the
        verdict at E = 432, 864 and 1,728 with the default threshold. The
        200 frames per level of ``make test-top-noise`` and the 24 of

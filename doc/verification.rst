@@ -63,11 +63,14 @@ of ``rst_n``. One test is selected with ``make test-top TB_TESTS=<name>``.
    * - erased LLRs
      - ``decode_zero_llr``, ``decode_full_zero``, ``corner_zero_rule``
      - all-zero LLRs give the model's verdict, and a decode without a hit
-       leaves the result buffer unwritten. ``corner_zero_rule`` adds the
-       default threshold at every list size, frames with a run of 10% to
-       35% of their LLRs erased, thresholds of 0x0001_0001 and
+       leaves the result buffer unwritten. ``corner_zero_rule`` adds erased
+       LLRs under the default threshold, frames with a run of 10% to 35% of
+       their LLRs erased at every list size, thresholds of 0x0001_0001 and
        0xFFFF_FFFF, and a two-size search of an erased control region with
-       a candidate at every level
+       a candidate at every level. With every LLR erased, each of these
+       decodes ends on its CRC flags without a hit, with the rule or
+       without it, so only the frames with an erased run can show the rule
+       at work
    * - repetition combining at saturation
      - ``decode_rep_sat``, ``decode_full_rep_sat``, ``corner_rep_order``
      - codes with two to nineteen copies of each bit (all but one of them

@@ -128,9 +128,10 @@
     foreach (dec_cases[i]) begin
       byte llr[EMax];
       full_job_t entry;
+      demap(dec_cases[i].code, dec_cases[i].e, LlrZero, 0.0, 0.0, llr);
+      submit_full($urandom % RingCount, dec_cases[i], (i + 2) % ListSizes, AbandonDefault, llr,
+                  entry);
       for (int l = 0; l < ListSizes; l++) begin
-        demap(dec_cases[i].code, dec_cases[i].e, LlrZero, 0.0, 0.0, llr);
-        submit_full($urandom % RingCount, dec_cases[i], l, AbandonDefault, llr, entry);
         llr_erase_run(dec_cases[i], llr);
         submit_full($urandom % RingCount, dec_cases[i], l, AbandonDefault, llr, entry);
         run_frames++;
@@ -333,7 +334,7 @@
       longint unsigned reset_cycle;
       addr_t old_lo;
       addr_t old_hi;
-      string who = $sformatf("round %0d (%s, %s pulse, access at edge %0d)", round,
+      string who = $sformatf("round %0d (%0s, %0s pulse, access at edge %0d)", round,
                              traffic ? "jobs running" : "alone",
                              short_pulse ? "sub-cycle" : "multi-cycle", access_edge);
 
