@@ -924,6 +924,11 @@
       "axi_backpressure": test_axi_backpressure();
       "encode_abort_write": test_encode_abort_write();
       "gather_in_flight": test_gather_in_flight();
+      "corner_rep_order": test_corner_rep_order();
+      "corner_zero_rule": test_corner_zero_rule();
+      "corner_two_sizes": test_corner_two_sizes();
+      "corner_abort_sizes": test_corner_abort_sizes();
+      "corner_reset_async": test_corner_reset_async();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
