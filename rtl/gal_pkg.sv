@@ -30,7 +30,10 @@ package gal_pkg;
   localparam int unsigned ListLogW = (ListMax > 2) ? $clog2($clog2(ListMax) + 1) : 1;
   localparam int unsigned CandPerPath = 4;
   localparam int unsigned CandMax = CandPerPath * ListMax;
-  localparam int unsigned CandIdxW = $clog2(CandMax);
+
+  // a candidate number is its path above its number within the path. a one-path build keeps
+  // the path as a zero bit, so every stage reads the parent from the same field
+  localparam int unsigned CandIdxW = $clog2(CandPerPath) + ListIdxW;
   localparam int unsigned NodeMax = `GAL_NODE_MAX;
   localparam int unsigned NodeLogMax = $clog2(NodeMax);
   localparam int unsigned FgWidth = `GAL_FG_WIDTH;

@@ -5,7 +5,7 @@ module gal_sort_chk
     parameter int unsigned CandCount = CandMax,
     parameter int unsigned MetricW = PmW,
     parameter int unsigned BeatGroupSize = 8,
-    localparam int unsigned ListLogSizeW = $clog2($clog2(ListSize) + 1),
+    localparam int unsigned ListLogSizeW = (ListSize > 1) ? $clog2($clog2(ListSize) + 1) : 1,
     localparam int unsigned SourceW = $clog2(CandCount),
     localparam int unsigned Groups = CandCount / BeatGroupSize,
     localparam int unsigned GroupCountW = $clog2(BeatGroupSize + 1),

@@ -32,7 +32,7 @@ module gal_node
 
   localparam int unsigned MagW = LlrW - 1;
   localparam int unsigned SumW = MagW + FgLogWidth;
-  localparam int unsigned FlipMax = ListMax - 1;
+  localparam int unsigned FlipMax = (ListMax > 1) ? ListMax - 1 : 1;
   localparam int unsigned FlipNext = (FlipMax > 1) ? 1 : 0;
   localparam int unsigned StepW = $clog2(4 * ListMax);
   localparam int unsigned SpcLanes = 4;

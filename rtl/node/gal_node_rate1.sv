@@ -2,7 +2,7 @@ module gal_node_rate1
   import gal_pkg::*;
 #(
     localparam int unsigned MagW = LlrW - 1,
-    localparam int unsigned FlipMax = ListMax - 1
+    localparam int unsigned FlipMax = (ListMax > 1) ? ListMax - 1 : 1
 ) (
     input  logic [NodeMax-1:0][      MagW-1:0] prep_mag,
     input  logic [NodeMax-1:0][NodeLogMax-1:0] prep_rank,

@@ -3,7 +3,7 @@ module gal_node_spc
 #(
     localparam int unsigned MagW = LlrW - 1,
     localparam int unsigned LaneMax = 4,
-    localparam int unsigned FlipMax = ListMax - 1,
+    localparam int unsigned FlipMax = (ListMax > 1) ? ListMax - 1 : 1,
     localparam int unsigned MetricW = LlrW + NodeLogMax,
     localparam int unsigned CountW = $clog2(CandPerPath + 1)
 ) (

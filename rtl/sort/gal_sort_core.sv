@@ -5,7 +5,7 @@ module gal_sort_core
     parameter  int unsigned CandCount     = CandMax,
     parameter  int unsigned MetricW       = PmW,
     parameter  int unsigned BeatGroupSize = 8,
-    localparam int unsigned ListLogSizeW  = $clog2($clog2(ListSize) + 1),
+    localparam int unsigned ListLogSizeW  = (ListSize > 1) ? $clog2($clog2(ListSize) + 1) : 1,
     localparam int unsigned SourceW       = $clog2(CandCount)
 ) (
     input  logic                                 clk,

@@ -1237,7 +1237,7 @@ module gal_engine_tb
           int e;
           int list_size;
           e = (c % 3 == 0) ? 432 : (c % 3 == 1) ? 864 : 1728;
-          list_size = (c % 5 == 4) ? 1 << $urandom_range(ListSizes - 2) : ListMax;
+          list_size = (c % 5 == 4 && ListSizes > 1) ? 1 << $urandom_range(ListSizes - 2) : ListMax;
           job = make_job(40, e, list_size, (c % 4 == 3) ? LLR_NOISY : LLR_NOISE);
           job.threshold = (c % 3 == 2) ? int'($urandom_range(1, 16'hffff)) : AbandonDefault;
           start_job(job);
