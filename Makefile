@@ -101,7 +101,8 @@ test:
 # of test or CI
 BUILD_TESTS_list2-n128 := test-engine
 BUILD_TESTS_list2-n64 := test-crc
-BUILD_TESTS_list1-n128 := test-engine test-crc
+BUILD_TESTS_list1-n128 := test-engine
+BUILD_TESTS_list1-n64 := test-crc
 BUILD_TESTS_n128 := test-rrec
 BUILD_TESTS_enc-n256 := test-cons test-enc
 

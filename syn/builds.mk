@@ -1,16 +1,17 @@
 # named builds of gal_pkg: the defines that lower its base sizes, full size when none is named
-LAYOUT_BUILDS := list2-n128 list2-n64 list1-n128 n128 enc-n256
+LAYOUT_BUILDS := list2-n128 list2-n64 list1-n128 list1-n64 n128 enc-n256
 
 BUILD_DEFINES_list2-n128 := GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=16 GAL_NODE_MAX=16
 BUILD_DEFINES_list2-n64 := GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16 GAL_NODE_MAX=16
 BUILD_DEFINES_list1-n128 := GAL_LIST_MAX=1 GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=16 GAL_NODE_MAX=16
+BUILD_DEFINES_list1-n64 := GAL_LIST_MAX=1 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16 GAL_NODE_MAX=16
 BUILD_DEFINES_n128 := GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=32
 BUILD_DEFINES_enc-n256 := GAL_ENC_LOG_N_MAX=8 GAL_DEC_LOG_N_MAX=8
 
 # layout build of each unit past 40,000 cells at full size
 LAYOUT_BUILD_gal_rrec := n128
 LAYOUT_BUILD_gal_cons := enc-n256
-LAYOUT_BUILD_gal_tree := list2-n128
-LAYOUT_BUILD_gal_node := list2-n128
-LAYOUT_BUILD_gal_crc := list2-n64
+LAYOUT_BUILD_gal_tree := list1-n128
+LAYOUT_BUILD_gal_node := list1-n128
+LAYOUT_BUILD_gal_crc := list1-n64
 LAYOUT_BUILD_gal_enc := enc-n256
