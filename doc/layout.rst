@@ -113,6 +113,13 @@ stage. The per-path state of gal_crc follows ``ListMax``. At full size these
 are the product's figures: K up to 164 in 21 chunks, A up to 140 and the
 whole 160-bit payload.
 
+A list size of 1 leaves the engine one path. gal_node then keeps a flip list
+of one entry, as at L = 2, although no candidate of a one-path decode takes a
+flip, and gal_sort ranks its four candidates as one group. A candidate number
+holds its path above its number within the path (``CandIdxW``), and at L = 1
+the path is a single zero bit, so that gal_node, gal_tree and gal_crc read a
+survivor's parent from the same field at every list size.
+
 .. list-table::
    :header-rows: 1
 
@@ -121,9 +128,15 @@ whole 160-bit payload.
      - Units
    * - ``list2-n128``
      - ``GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
-     - gal_tree, gal_node
+     - none
    * - ``list2-n64``
      - ``GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
+     - none
+   * - ``list1-n128``
+     - ``GAL_LIST_MAX=1 GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
+     - gal_tree, gal_node
+   * - ``list1-n64``
+     - ``GAL_LIST_MAX=1 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
      - gal_crc
    * - ``n128``
      - ``GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=32``
@@ -132,9 +145,32 @@ whole 160-bit payload.
      - ``GAL_ENC_LOG_N_MAX=8 GAL_DEC_LOG_N_MAX=8``
      - gal_cons, gal_enc
 
-Each unit but gal_tree was synthesized at its build by ``make synth
-SYNTH_TOP=<module> LAYOUT_BUILD=<build>`` with ``NUM_CORES=2``, one run at a
-time, and gal_tree's figure is from an earlier run of the same target. Cells and
+``list2-n128`` and ``list2-n64`` were the builds of gal_tree, gal_node and
+gal_crc while a list size of 1 did not elaborate. They are no unit's build
+now and stay in ``LAYOUT_BUILDS``, so that ``make lint`` and ``make
+test-builds`` still cover a list size of 2.
+
+``make test-engine LAYOUT_BUILD=list1-n128`` passes 20 of its 28 runs.
+bench, noise and roots print SKIP on both seeds, as at ``list2-n128``
+(Verification chapter, section Layout builds), and abandon fails on both
+seeds, as it does there. It keeps 9 of its 39 decodes, because its benchmark codes need
+N = 512, and with one of them abandoned it fails its own check that at least
+5 end each way. Two of the directed cases are left out, and none of the
+other tests' cases. In a trial of the same target that drew the 30
+benchmark codes at the build's N instead (E = 108), all of them ran, but the
+model abandoned only 1 to 4 of about 40 decodes a seed at ``list1-n128``
+(seeds 1 to 6) and one a seed at ``list2-n128`` (seeds 1 and 2), so the test
+was left as it is.
+
+``make test-crc LAYOUT_BUILD=list1-n64`` passes 18 of its 24 runs. abandon
+and accsat print SKIP on both seeds, as every one of their decodes is left
+out, and close prints SKIP on both seeds for the reason given there for
+``list2-n64``. The passing runs leave out 1 to 39 decodes each, 348 of 1,676
+in all. At ``list1-n128`` the same target passes 22 runs and prints SKIP for
+abandon on both seeds.
+
+Each unit was synthesized at its build by ``make synth SYNTH_TOP=<module>
+LAYOUT_BUILD=<build>`` with ``NUM_CORES=2``, one run at a time. Cells and
 area are those of the synthesis report (``synth_stat.txt``), and the slack is
 the worst setup slack at the slow corner before placement (``timing.txt``).
 
@@ -163,26 +199,26 @@ the worst setup slack at the slow corner before placement (``timing.txt``).
      - +626 ps
      - 1a37162
    * - gal_tree
-     - ``list2-n128``
+     - ``list1-n128``
      - 764,650
-     - 38,028
-     - not reported
-     - not reported
-     - not recorded
+     - 20,766
+     - 2,538 um^2
+     - +503 ps
+     - 9b78466
    * - gal_node
-     - ``list2-n128``
+     - ``list1-n128``
      - 577,025
-     - 64,406
-     - 7,902 um^2
-     - +319 ps
-     - 9324cd9
+     - 32,997
+     - 4,048 um^2
+     - +326 ps
+     - 9b78466
    * - gal_crc
-     - ``list2-n64``
+     - ``list1-n64``
      - 98,820
-     - 38,175
-     - 4,780 um^2
-     - +403 ps
-     - 9324cd9
+     - 35,139
+     - 4,298 um^2
+     - +399 ps
+     - 9b78466
    * - gal_enc
      - ``enc-n256``
      - 95,830
@@ -191,11 +227,12 @@ the worst setup slack at the slow corner before placement (``timing.txt``).
      - +612 ps
      - 2b9943f
 
-The gal_tree run was stopped after synthesis, before its timing step, so it
-gives no area or slack.
+``make gate-reset UNIT=<module> LAYOUT_BUILD=<build>`` passes on the netlists
+of gal_tree and gal_node at ``list1-n128`` and of gal_crc at ``list1-n64``
+from these runs.
 
-gal_cons, gal_node and gal_enc stay past 40,000 cells at their builds, and
-none of the smaller builds that were tried brings them under it.
+gal_cons and gal_enc stay past 40,000 cells at their builds, and none of the
+smaller builds that were tried brings them under it.
 
 * gal_cons holds its interleaver table (27,131 cells) for K up to 164 at any
   N of 256 or more, and its reliability ranking (20,277) follows the
@@ -203,20 +240,25 @@ none of the smaller builds that were tried brings them under it.
   (21,947) and the ranking shrinks to 16,542, but the unit grows to 67,595
   cells, because its schedule RAM falls below the 4,096-bit macro limit and
   is built from flip-flops (20,664 cells).
-* gal_node carries 27,721 cells in each of its two paths, of which 15,637
-  rank the codewords of the repetition classes, 9,168 prepare the lane sums
-  and 2,729 decode SPC nodes. These are set by the node classes (16
-  codewords over 8 lanes), not by a base size. A list size of 1 does not
-  elaborate, because gal_sort_core needs a candidate count that is a
-  multiple of 8.
 * gal_enc spends 25,141 cells in its output stage, 23,184 in its load stage
   and 16,063 in its assembly stage. The load stage computes both segment
   CRCs over 128-bit beats and takes nothing from a base size. An encoder N of
   128 has not been synthesized for it.
 
-Other builds were synthesized on the way, with the same target. gal_crc was
-58,008 cells at L = 2 with N = 512 in an earlier run, and 48,785 at
-``list2-n128`` with its sizes derived but its chunk counters one bit short.
+Other builds were synthesized on the way, with the same target. gal_node was
+64,406 cells (7,902 um^2, +319 ps) at ``list2-n128`` with the RTL of 9324cd9,
+27,721 in each of its two paths. Of a path, 15,637 cells rank the codewords
+of the repetition classes, 9,168 prepare the lane sums and 2,729 decode SPC
+nodes. The node classes set these (16 codewords over 8 lanes), not a base
+size, so gal_node is laid out with one path, where they come to 16,167, 8,929
+and 3,088 cells. gal_tree was 38,028 cells at ``list2-n128`` on an earlier
+RTL, in a run stopped before its timing step. With the RTL of 9b78466,
+gal_crc was 45,515 cells (5,344 um^2, +382 ps) at ``list1-n128`` and 41,436
+(5,163 um^2, +399 ps) at ``list2-n64``. It was 38,175 cells (4,780 um^2,
++403 ps) at ``list2-n64`` with the RTL of 9324cd9, before the abandonment
+rule formed both sides for every slot, 58,008 at L = 2 with N = 512 in an
+earlier run, and 48,785 at ``list2-n128`` with its sizes derived but its
+chunk counters one bit short.
 gal_rrec was 40,770 cells (5,452 um^2, +612 ps) at a decoder N of 256, and
 23,258 at encoder and decoder N of 128 with an f/g width of 32.
 

@@ -309,14 +309,14 @@ placed at 50% utilization so that its cells fill the core.
 |---|---|---|---|---|
 | gal_rrec | 67,947 | `n128` (N up to 128, f/g width 32) | 23,258 | `synth SYNTH_TOP=gal_rrec LAYOUT_BUILD=n128` |
 | gal_cons | 66,202 | `enc-n256` (encoder and decoder N up to 256) | 56,990 | `synth SYNTH_TOP=gal_cons LAYOUT_BUILD=enc-n256` |
-| gal_tree | 764,650 | `list2-n128` (L up to 2, N up to 128, f/g width 16, node size 16) | 38,028 | `synth SYNTH_TOP=gal_tree LAYOUT_BUILD=list2-n128` |
-| gal_node | 577,025 | `list2-n128` | 64,406 | `synth SYNTH_TOP=gal_node LAYOUT_BUILD=list2-n128` |
-| gal_crc | 98,820 | `list2-n64` (L up to 2, N up to 64, f/g width 16, node size 16) | 38,175 | `synth SYNTH_TOP=gal_crc LAYOUT_BUILD=list2-n64` |
+| gal_tree | 764,650 | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 20,766 | `synth SYNTH_TOP=gal_tree LAYOUT_BUILD=list1-n128` |
+| gal_node | 577,025 | `list1-n128` | 32,997 | `synth SYNTH_TOP=gal_node LAYOUT_BUILD=list1-n128` |
+| gal_crc | 98,820 | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 35,139 | `synth SYNTH_TOP=gal_crc LAYOUT_BUILD=list1-n64` |
 | gal_enc | 95,830 | `enc-n256` | 70,845 | `synth SYNTH_TOP=gal_enc LAYOUT_BUILD=enc-n256` |
 
-The figures are the cell counts of the synthesis reports. gal_cons, gal_node
-and gal_enc stay past 40,000 cells at their builds. The Layout chapter gives
-the builds, the area and slack of each run, the parts that keep these three
+The figures are the cell counts of the synthesis reports. gal_cons and gal_enc
+stay past 40,000 cells at their builds. The Layout chapter gives
+the builds, the area and slack of each run, the parts that keep these two
 units large and the smaller builds that were tried.
 
 | unit | stage reached | setup slack WC / BC | hold slack WC / BC | DRC | unrouted nets | cells | core | utilization | make target |
