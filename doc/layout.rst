@@ -129,6 +129,13 @@ gal_cons's schedule RAM (two buffers of 64 records of 14 bits) on a
 gal_enc reaches 1,024 bits at this build, and the two units map the same
 memories to macros as at full size.
 
+A list size of 1 leaves the engine one path. gal_node then keeps a flip list
+of one entry, as at L = 2, although no candidate of a one-path decode takes a
+flip, and gal_sort ranks its four candidates as one group. A candidate number
+holds its path above its number within the path (``CandIdxW``), and at L = 1
+the path is a single zero bit, so that gal_node, gal_tree and gal_crc read a
+survivor's parent from the same field at every list size.
+
 .. list-table::
    :header-rows: 1
 
@@ -137,9 +144,15 @@ memories to macros as at full size.
      - Units
    * - ``list2-n128``
      - ``GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
-     - gal_tree, gal_node
+     - none
    * - ``list2-n64``
      - ``GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
+     - none
+   * - ``list1-n128``
+     - ``GAL_LIST_MAX=1 GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
+     - gal_tree, gal_node
+   * - ``list1-n64``
+     - ``GAL_LIST_MAX=1 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
      - gal_crc
    * - ``n128``
      - ``GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=32``
@@ -149,9 +162,32 @@ memories to macros as at full size.
        GAL_NODE_MAX=16 GAL_MACRO_BITS_MIN=1024``
      - gal_cons, gal_enc
 
-Each unit but gal_tree was synthesized at its build by ``make synth
-SYNTH_TOP=<module> LAYOUT_BUILD=<build>`` with ``NUM_CORES=2``, one run at a
-time, and gal_tree's figure is from an earlier run of the same target. Cells and
+``list2-n128`` and ``list2-n64`` were the builds of gal_tree, gal_node and
+gal_crc while a list size of 1 did not elaborate. They are no unit's build
+now and stay in ``LAYOUT_BUILDS``, so that ``make lint`` and ``make
+test-builds`` still cover a list size of 2.
+
+``make test-engine LAYOUT_BUILD=list1-n128`` passes 20 of its 28 runs.
+bench, noise and roots print SKIP on both seeds, as at ``list2-n128``
+(Verification chapter, section Layout builds), and abandon fails on both
+seeds, as it does there. It keeps 9 of its 39 decodes, because its benchmark codes need
+N = 512, and with one of them abandoned it fails its own check that at least
+5 end each way. Two of the directed cases are left out, and none of the
+other tests' cases. In a trial of the same target that drew the 30
+benchmark codes at the build's N instead (E = 108), all of them ran, but the
+model abandoned only 1 to 4 of about 40 decodes a seed at ``list1-n128``
+(seeds 1 to 6) and one a seed at ``list2-n128`` (seeds 1 and 2), so the test
+was left as it is.
+
+``make test-crc LAYOUT_BUILD=list1-n64`` passes 18 of its 24 runs. abandon
+and accsat print SKIP on both seeds, as every one of their decodes is left
+out, and close prints SKIP on both seeds for the reason given there for
+``list2-n64``. The passing runs leave out 1 to 39 decodes each, 348 of 1,676
+in all. At ``list1-n128`` the same target passes 22 runs and prints SKIP for
+abandon on both seeds.
+
+Each unit was synthesized at its build by ``make synth SYNTH_TOP=<module>
+LAYOUT_BUILD=<build>`` with ``NUM_CORES=2``, one run at a time. Cells and
 area are those of the synthesis report (``synth_stat.txt``), and the slack is
 the worst setup slack at the slow corner before placement (``timing.txt``).
 
@@ -180,26 +216,26 @@ the worst setup slack at the slow corner before placement (``timing.txt``).
      - +546 ps
      - 6605082
    * - gal_tree
-     - ``list2-n128``
+     - ``list1-n128``
      - 764,650
-     - 38,028
-     - not reported
-     - not reported
-     - not recorded
+     - 20,766
+     - 2,538 um^2
+     - +503 ps
+     - 9b78466
    * - gal_node
-     - ``list2-n128``
+     - ``list1-n128``
      - 577,025
-     - 64,406
-     - 7,902 um^2
-     - +319 ps
-     - 9324cd9
+     - 32,997
+     - 4,048 um^2
+     - +326 ps
+     - 9b78466
    * - gal_crc
-     - ``list2-n64``
+     - ``list1-n64``
      - 98,820
-     - 38,175
-     - 4,780 um^2
-     - +403 ps
-     - 9324cd9
+     - 35,139
+     - 4,298 um^2
+     - +399 ps
+     - 9b78466
    * - gal_enc
      - ``enc-n128``
      - 95,830
@@ -208,9 +244,10 @@ the worst setup slack at the slow corner before placement (``timing.txt``).
      - +635 ps
      - 6605082
 
-The gal_tree run was stopped after synthesis, before its timing step, so it
-gives no area or slack. The area of gal_cons includes its schedule RAM macro
-(275 um^2).
+The area of gal_cons includes its schedule RAM macro (275 um^2).
+``make gate-reset UNIT=<module> LAYOUT_BUILD=<build>`` passes on the netlists
+of gal_tree and gal_node at ``list1-n128``, of gal_crc at ``list1-n64`` and of
+gal_cons and gal_enc at ``enc-n128`` from these runs.
 
 gal_cons spends 16,726 cells at ``enc-n128`` in its reliability ranking and
 10,331 in its interleaver table, which holds K up to 64 in entries of 6 bits.
@@ -218,25 +255,28 @@ Its schedule RAM is one ``fakeregfile_128x64`` macro. The ranking walks 16
 positions a cycle and passes 64, whatever the N, so it shrinks little with
 the encoder's N (20,277 cells at N = 256).
 
-gal_node and gal_enc stay past 40,000 cells at their builds, and none of the
-smaller builds that were tried brings them under it.
+gal_enc stays past 40,000 cells at its build, and none of the smaller builds
+that were tried brings it under it. It spends 21,949 cells at ``enc-n128`` in
+its output stage, 14,894 in its assembly stage and 14,760 in its load stage.
+The output stage writes 32 coded bits a cycle, the assembly stage fills 64
+mask lanes a cycle and the load stage computes both segment CRCs over 128-bit
+beats. These widths are set by the output rate, the mask beat and the bus,
+not by a base size, and an encoder N of 64 does not elaborate (see above).
 
-* gal_node carries 27,721 cells in each of its two paths, of which 15,637
-  rank the codewords of the repetition classes, 9,168 prepare the lane sums
-  and 2,729 decode SPC nodes. These are set by the node classes (16
-  codewords over 8 lanes), not by a base size. A list size of 1 does not
-  elaborate, because gal_sort_core needs a candidate count that is a
-  multiple of 8.
-* gal_enc spends 21,949 cells at ``enc-n128`` in its output stage, 14,894
-  in its assembly stage and 14,760 in its load stage. The output stage
-  writes 32 coded bits a cycle, the assembly stage fills 64 mask lanes a
-  cycle and the load stage computes both segment CRCs over 128-bit beats.
-  These widths are set by the output rate, the mask beat and the bus, not by
-  a base size, and an encoder N of 64 does not elaborate (see above).
-
-Other builds were synthesized on the way, with the same target. gal_crc was
-58,008 cells at L = 2 with N = 512 in an earlier run, and 48,785 at
-``list2-n128`` with its sizes derived but its chunk counters one bit short.
+Other builds were synthesized on the way, with the same target. gal_node was
+64,406 cells (7,902 um^2, +319 ps) at ``list2-n128`` with the RTL of 9324cd9,
+27,721 in each of its two paths. Of a path, 15,637 cells rank the codewords
+of the repetition classes, 9,168 prepare the lane sums and 2,729 decode SPC
+nodes. The node classes set these (16 codewords over 8 lanes), not a base
+size, so gal_node is laid out with one path, where they come to 16,167, 8,929
+and 3,088 cells. gal_tree was 38,028 cells at ``list2-n128`` on an earlier
+RTL, in a run stopped before its timing step. With the RTL of 9b78466,
+gal_crc was 45,515 cells (5,344 um^2, +382 ps) at ``list1-n128`` and 41,436
+(5,163 um^2, +399 ps) at ``list2-n64``. It was 38,175 cells (4,780 um^2,
++403 ps) at ``list2-n64`` with the RTL of 9324cd9, before the abandonment
+rule formed both sides for every slot, 58,008 at L = 2 with N = 512 in an
+earlier run, and 48,785 at ``list2-n128`` with its sizes derived but its
+chunk counters one bit short.
 gal_rrec was 40,770 cells (5,452 um^2, +612 ps) at a decoder N of 256, and
 23,258 at encoder and decoder N of 128 with an f/g width of 32.
 
