@@ -6,11 +6,12 @@ COV_DATA := $(COV_DIR)/data
 COV_MODE := $(COV_DIR)/mode.txt
 COV_EXCLUSIONS := dv/cov/exclusions.txt
 
-# $(call cov_vflags,<data file stem>,<testbench top>)
+# $(call cov_vflags,<data file stem>,<testbench top>). the data folder and the file are named
+# relative to the tree, because the generated code holds both and a mutant copy with its own
+# absolute path would miss ccache on those files. every run starts in the tree
 ifeq ($(COV),1)
 cov_vflags = --coverage-line --coverage-user +define+GAL_COV_NAME=\"$(1)\" \
-  +define+GAL_COV_TOP=$(2) +define+GAL_COV_DIR=\"$(abspath $(COV_DATA))\" \
-  $(CURDIR)/dv/cov/gal_cov_file.sv
+  +define+GAL_COV_TOP=$(2) +define+GAL_COV_DIR=\"$(COV_DATA)\" dv/cov/gal_cov_file.sv
 else
 cov_vflags =
 endif
