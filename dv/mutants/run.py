@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each mutant of the listed units to a copy of the tree and run its test."""
 import concurrent.futures
+import contextlib
 import os
 import pathlib
 import re
@@ -170,7 +171,7 @@ def run_test(copy, test, settings, deadline):
     return verdicts, cpu
 
 
-def run_row(row):
+def test_row(row):
     ident, test, waiver = row[0], row[8], row[9]
     start = time.monotonic()
     runs = covering_runs(row)
@@ -226,7 +227,8 @@ def prove_row(row):
     if READ_PROOFS:
         reason = prove.verdict(row[0], EQY_WORK)
     else:
-        reason = prove.prove(row, EQY_WORK, jobs=1)
+        with slot():
+            reason = prove.prove(row, EQY_WORK, jobs=1)
     return row[0], reason, time.monotonic() - start
 
 
@@ -265,9 +267,40 @@ killed = 0
 equivalent = 0
 jobs = int(os.environ.get("MUTANT_JOBS") or len(os.sched_getaffinity(0)))
 
+# MUTANT_JOBS rows run side by side while the test stage runs, and MUTANT_JOBS_AFTER_TEST once it
+# has ended, so that the last rows do not leave the cores of the finished test stage idle
+jobs_after_test = max(jobs, int(os.environ.get("MUTANT_JOBS_AFTER_TEST") or jobs))
+slots = threading.Condition()
+busy = 0
+
+
+def width():
+    return jobs_after_test if not AFTER_TEST or os.path.exists(AFTER_TEST) else jobs
+
+
+@contextlib.contextmanager
+def slot():
+    global busy
+    with slots:
+        while busy >= width():
+            slots.wait(5)
+        busy += 1
+    try:
+        yield
+    finally:
+        with slots:
+            busy -= 1
+            slots.notify_all()
+
+
+def run_row(row):
+    with slot():
+        return test_row(row)
+
+
 # rows run side by side, so each copy builds with at most two jobs
 COPY_JOBS = min(2, jobs)
-with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+with concurrent.futures.ThreadPoolExecutor(max_workers=jobs_after_test) as pool:
     proving = [row for row in rows if proved_equivalent(row)]
     proofs = [] if READ_PROOFS else [pool.submit(prove_row, row) for row in proving]
     groups = {}
