@@ -49,7 +49,8 @@ include dv/cov/cov.mk
 
 # these testbenches take minutes to compile with optimization and seconds to run without it,
 # so they and their mutant copies are built at -O0 (OPT comes last on the compile lines of
-# Verilator's makefiles). the others run long enough that optimization pays for itself
+# Verilator's makefiles). the others lose at -O0 about as much in their runs as they save in
+# compile, so they keep Verilator's default
 QUICK_OPT ?= -O0
 QUICK_BUILDS := $(DMA_BUILD)/obj/Vgal_dma_tb $(DMA_BUILD)/ram_array/Vgal_ram_tb \
   $(DMA_BUILD)/ram_macros/Vgal_ram_tb $(HOST_BUILD)/Vgal_host_tb $(SRCH_BUILD)/obj/Vgal_srch_tb \
