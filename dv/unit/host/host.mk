@@ -8,10 +8,12 @@ TEST_TARGETS += test-host
 
 .PHONY: test-host
 
+# one object per generated file, so that a mutant copy recompiles only the files its line
+# changes, whatever its job count
 $(HOST_BUILD)/Vgal_host_tb: $(HOST_SOURCES)
 	@mkdir -p $(HOST_BUILD)
-	$(VERILATOR) --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  --x-initial unique --x-assign unique $(call cov_vflags,host,gal_host_tb) \
+	$(VERILATOR) --binary --timing --assert -j $(UNIT_JOBS) --output-groups 0 -Wno-fatal \
+	  -Wno-lint -Wno-style --x-initial unique --x-assign unique $(call cov_vflags,host,gal_host_tb) \
 	  --top-module gal_host_tb -Mdir $(HOST_BUILD) -o Vgal_host_tb \
 	  $(HOST_RTL) -F rtl/host/host.f dv/chk/gal_stream_chk.sv \
 	  dv/chk/gal_host_chk.sv dv/unit/host/gal_host_tb.sv > $(HOST_BUILD)/build.txt 2>&1 \

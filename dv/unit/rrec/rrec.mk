@@ -1,7 +1,9 @@
 RREC_BUILD := $(BUILD)/rrec
 RREC_SEEDS := 1 2 3
-RREC_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique --top-module gal_rrec_tb \
+# one object per generated file, so that a mutant copy recompiles only the files its line
+# changes, whatever its job count
+RREC_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) --output-groups 0 -Wno-fatal \
+  -Wno-lint -Wno-style --x-initial unique --x-assign unique --top-module gal_rrec_tb \
   $(BUILD_VFLAGS)
 
 .PHONY: test-rrec

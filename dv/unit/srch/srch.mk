@@ -4,8 +4,10 @@ SRCH_TESTS := decode_basic decode_overlap gather_error write_error bad_code abor
   abort_staged abort_decode abort_write abort_at_accept abort_verdict search_basic search_sizes \
   search_threshold search_bad_list search_abort search_full search_abort_list search_abort_sizes \
   search_carry search_random random reset idle_after
-SRCH_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique --top-module gal_srch_tb
+# one object per generated file, so that a mutant copy recompiles only the files its line
+# changes, whatever its job count
+SRCH_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) --output-groups 0 -Wno-fatal \
+  -Wno-lint -Wno-style --x-initial unique --x-assign unique --top-module gal_srch_tb
 
 .PHONY: test-srch
 
