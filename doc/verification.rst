@@ -653,7 +653,7 @@ so a run under ``taskset -c 0,1`` uses two.
      - at once, beside test
    * - mutants
      - ``MUTANT_EQY=read make mutants``
-     - for each test target once test has run it, with half the jobs
+     - for each test target once test has run it, with half the jobs until test ends
 
 ``make test`` runs its targets side by side, each into its own file, and a
 unit testbench build takes at most two jobs. The longest step is the build of
@@ -672,16 +672,28 @@ optimization they take minutes to compile and seconds to run.
 
 The rows of a test target start once ``make test`` has run that target,
 because they take its coverage data to choose their runs. They get half the
-jobs (one on two cores), and a row builds with at most two. A row copies
-``rtl/``, ``dv/`` and the Makefile, applies its line and builds only its
-unit's testbench, with coverage as ``make test`` builds it, so the copy
+jobs (one on two cores) while the test stage runs and every job once it has
+ended (``MUTANT_JOBS_AFTER_TEST``), and a row builds with at most two. A row
+copies ``rtl/``, ``dv/`` and the Makefile, applies its line and builds only
+its unit's testbench, with coverage as ``make test`` builds it, so the copy
 compiles through the object cache of the tree (``build/ccache``) and
-recompiles only the groups of generated files that its line changes. The
-first row of each test still runs alone, which fills the cache for the other
-rows when ``make mutants`` runs without a test stage before it.
-The verdicts of the equivalence proofs are read once
+recompiles only the generated files that its line changes. For the same
+reason the coverage data folder and ``dv/cov/gal_cov_file.sv`` are named
+relative to the tree, because the generated code holds both names, and every
+testbench with mutant rows is built one object per generated file
+(``--output-groups 0``). The first row of each test still runs alone, which
+fills the cache for the other rows when ``make mutants`` runs without a test
+stage before it. The verdicts of the equivalence proofs are read once
 ``mutants-eqy`` has ended, which ``.ci/run`` marks with the file named in
-``MUTANT_EQY_DONE``.
+``MUTANT_EQY_DONE``. Two proofs run at a time on two cores or more
+(``FORMAL_JOBS``).
+
+``.ci/run`` times every stage in a subshell of its own. Bash's ``time`` adds
+the processor time of every child that the shell reaps while it runs, and the
+side stages are children of the same shell, so a side stage that ended
+during the test stage used to be counted in the test stage as well. The
+printed test figures of the runs below carry this error, and the share of
+the test stage itself is given beside them.
 
 The figures below are processor times (user and system, from
 ``/usr/bin/time``) of single steps with an empty ccache in ``build/ccache``.
@@ -730,10 +742,11 @@ wall times say little and are left out. A unit testbench is built with
      - 132 s
 
 The unit targets together take about 1,100 s. The test stage of the last full
-run of ``.ci/run`` on eight cores before these changes took 7,950 s (7,250 s
-user and 696 s system). The table below gives the top-level and engine
-testbenches step by step, measured on four of six loaded cores with an empty
-ccache. The top-level testbench was verilated alone, its test process file
+run of ``.ci/run`` on eight cores before these changes printed 7,950 s
+(7,250 s user and 696 s system), a figure that also holds the side stages that
+ended during it, which were not recorded. The table below gives the top-level
+and engine testbenches step by step, measured on four of six loaded cores with
+an empty ccache. The top-level testbench was verilated alone, its test process file
 (``Vgal_tb___024root__1.cpp``) was compiled alone and its other files with
 ``make -j 4``. The top-level tests and the engine runs were started as ``make
 test-top`` and ``make test-engine`` start them, three and two at a time. Every
@@ -809,7 +822,8 @@ top-level tests are ``decode_full_clean`` (24 s), ``search_random`` (23 s),
 ``decode_full_ties`` (20 s) and ``decode_class_cover`` (18 s), and every
 other test takes 13 s or less, so shortening their random counts can save
 tens of seconds at most. The steps in this table and the unit targets add up
-to about 2,500 s, well short of the 7,250 s of user time of the full run.
+to about 2,500 s. The test stages of the later eight-core and six-core runs
+used about 2,900 s each once the side stages are taken out of their figures.
 
 A mutant row used to rebuild its unit testbench without coverage and run the
 unit's whole test, so the first row of each test compiled from nothing. A row
@@ -841,18 +855,107 @@ and 145 s in all.
 The rows of the engine test (gal_tree and gal_node) were not run in this
 measurement, because the engine testbench build was held with the top-level
 one. Rows on continuous assignments (M07, M08, M14, M25, M33 and M42) run their
-whole test, and the gal_rrec rows are the dearest because the gal_rrec
-testbench is compiled with optimization.
+whole test. The gal_rrec rows were the dearest, because at two build jobs
+Verilator concatenated the generated files of the gal_rrec, gal_srch and
+gal_host testbenches into two groups, so a row recompiled half of the gal_rrec
+testbench at ``-Os``. A copy built with one job, as on two cores, had no
+groups and reused none of the tree's objects.
+
+The figures below are processor times of single steps on two jobs (user and
+system, from ``/usr/bin/time``), on a machine where two layout runs held most
+of the other cores. The builds ran without ccache and each target ran after
+its build. The rows ran after ``make test-<unit>`` had built the tree and left
+its coverage data, with ``MUTANT_EQY=read``. Before is the build in two
+groups, and after is the build with ``--output-groups 0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Command
+     - Before
+     - After
+   * - gal_rrec testbench build
+     - ``make build/rrec/obj/Vgal_rrec_tb``
+     - 77 s
+     - 131 s
+   * - gal_srch testbench build
+     - ``make build/srch/obj/Vgal_srch_tb``
+     - 33 s
+     - 50 s
+   * - gal_host testbench build
+     - ``make build/host/Vgal_host_tb``
+     - 37 s
+     - 52 s
+   * - the five gal_rrec rows
+     - ``make mutants MUTANT_ROWS=rrec JOBS=2``
+     - 295 s
+     - 159 s
+   * - the three gal_srch rows
+     - ``make mutants MUTANT_ROWS=srch JOBS=2``
+     - 94 s
+     - 70 s
+   * - the three gal_host rows
+     - ``make mutants MUTANT_ROWS=host JOBS=2``
+     - 53 s
+     - 38 s
+
+With the absolute names of the coverage folder and file, a copy of the tree
+with no line changed generated two files that differed from the tree's build
+(19 of 21 ccache hits for the gal_crc testbench, 21 of 21 with relative
+names). In the engine testbench these two files take 4.5 s to compile, which
+every gal_tree and gal_node row saved. The verilation of the engine
+testbench, about 63 s, is repeated by each of its rows, and ``-fno-gate`` cut
+it by about 5 s only, so the gate pass stays on there.
+
+The unit testbenches outside ``QUICK_BUILDS`` were built and run at each
+optimization level, without ccache. The build and target columns are
+processor times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - ``-Os`` build, target
+     - ``-O1`` build, target
+     - ``-O0`` build, target
+   * - gal_crc
+     - 44 s, 48 s
+     - 38 s, 49 s
+     - 27 s, 69 s
+   * - gal_cons
+     - 58 s, 3 s
+     - 53 s, 3 s
+     - 36 s, 22 s
+   * - gal_sort
+     - 52 s, 3 s
+     - 55 s, 2 s
+     - 35 s, 34 s
+   * - gal_rrec
+     - 77 s, 3 s
+     - 73 s, 4 s
+     - 50 s, 28 s
+
+For each of the four, the build and target together at ``-O1`` come within
+6 s of ``-Os``, and ``-O0`` saves at most 3 s or costs up to 15 s, so they keep
+Verilator's default. The gal_dma, gal_host, gal_srch and gal_enc testbenches
+took 257 s, 99 s, 82 s and 51 s to build at ``-O1`` against 56 s, 37 s, 33 s
+and 33 s at ``-O0``, and their targets ran about 10 s longer at most at ``-O0``,
+so they stay at ``-O0``. Most of the gal_crc target is its case generator,
+which starts Python once for each of its 24 runs.
 
 Two full runs of ``.ci/run`` were made on an 8-core machine that other
 builds shared, each with an empty HOME and a cold build folder. On six
 cores (``taskset -c 2-7``, ``JOBS=6``) the final tree took 1,583 s of wall
-time and about 12,600 s of processor time: test 7,160 s, mutants 3,393 s,
-formal 1,218 s, mutants-eqy 306 s, lint 294 s and elab 256 s. It failed only
+time and printed about 12,600 s of processor time: test 7,160 s (about
+2,910 s of its own), mutants 3,393 s, formal 1,218 s, mutants-eqy 306 s,
+lint 294 s and elab 256 s, about 8,400 s once counted once. It failed only
 in gal_srch's cover task, whose depth was then raised from 24 to 26. On two
 cores (``taskset -c 0,1``, ``JOBS=2``) a tree with the CI changes but before
 the engine, node, sort and build changes was stopped after 110 minutes in
-the mutant rows. Its test stage took 4,768 s of wall time and 3,875 s of
-processor time, formal 4,994 s and 1,521 s beside it, and its elab stage was
-killed by the system for lack of memory. The test stage's processor time on
-six cores was nearly twice its figure on two.
+the mutant rows. Its test stage took 4,768 s of wall time and printed 3,875 s of
+processor time (about 3,300 s of its own), formal 4,994 s and 1,521 s beside
+it, and its elab stage was killed by the system for lack of memory. The
+printed test figure on six cores was nearly twice the one on two because the
+mutants stage ended during the test stage on six cores and had not ended on
+two.

@@ -133,18 +133,30 @@ otherwise idle machine (empty HOME, fresh clone, cold build folder). It
 passed in 1,169 s (19.5 minutes): test 494 passed and 0 failed with
 `top.search_noise_time` listed, coverage passed, formal 26 passed with none
 listed, mutants-eqy proved 6 of 6, and mutants killed 32 of 38 rows with the
-other 6 proved equivalent. Its stages took, in wall and processor time: test
-1,132 s and 7,083 s, mutants 1,112 s and 3,359 s, formal 1,166 s and
-1,183 s, lint 852 s and 273 s, elab 664 s and 259 s, mutants-eqy 267 s and
-305 s, about 12,470 s in all. The run before it, of the same tree with one
+other 6 proved equivalent. Its stages printed these wall and processor
+times: test 1,132 s and 7,083 s, mutants 1,112 s and 3,359 s, formal
+1,166 s and 1,183 s, lint 852 s and 273 s, elab 664 s and 259 s,
+mutants-eqy 267 s and 305 s. The run before it, of the same tree with one
 coverage exclusion pointing a line too early, took 1,236 s and failed only
-in coverage. The test stage's processor time has grown from 3,896 s in the
-run of the previous tree, and the cause has not been traced. The two-core
-runs below are of an older tree.
+in coverage.
+
+The processor time printed for the test stage was too high in that run and
+in every earlier one. Bash's `time` adds the processor time of every child
+that the shell reaps while it runs, and the side stages were children of
+the same shell, so a side stage that ended during the test stage was
+counted twice. In the last run these were lint, elab, mutants-eqy and
+mutants (4,196 s together), so the test stage itself used about 2,890 s
+and the whole run about 8,270 s. In the run of the previous tree the
+mutants stage ended after the test stage, which is why that test stage
+showed only 3,896 s (about 3,030 s without lint, elab and mutants-eqy). The
+test stage did not grow between the two trees. `.ci/run` now times each
+stage in a subshell of its own, so its stage lines can be added up. The
+test rows of the older runs below carry the same error, and the table gives
+their own share beside them.
 
 | stage | wall, 6 cores | processor, 6 cores | wall, 2 cores | processor, 2 cores |
 |---|---|---|---|---|
-| test, then coverage | 1,527 s and 6 s | 7,160 s | 4,768 s and 10 s | 3,875 s |
+| test, then coverage | 1,527 s and 6 s | 7,160 s, of which about 2,910 s its own | 4,768 s and 10 s | 3,875 s, of which about 3,300 s its own |
 | formal | 1,578 s | 1,218 s | 4,994 s | 1,521 s |
 | mutants | 1,468 s | 3,393 s | not finished | |
 | mutants-eqy | 261 s | 306 s | 420 s | 308 s |
@@ -159,11 +171,14 @@ system for lack of memory, which other builds on the machine held, and it
 was stopped after 110 minutes with the mutant rows still running. The
 two-core figure is therefore over 100 minutes, with the test stage (79
 minutes of wall time) and formal (83 minutes, beside it) as its longest
-chains. The test stage used 3,875 s of processor time on two cores and
-7,160 s on six, because parallel compiles on a full machine spend their time
-in page reclaim and cache misses (`doc/verification.rst` has the single-step
-figures). A run on an idle two-core machine has not been made.
-`doc/verification.rst` has the cost of each step.
+chains. In that run the mutant rows had one job and formal one proof at a
+time, so once the test stage had ended one of the two cores could stand
+idle. The rows now take every job once the test stage has ended, and two
+proofs run at a time on two cores as well. The eight-core figures put a
+two-core run at about 8,300 s of processor time, under the 12,000 s that
+two cores give in 100 minutes, but this is an estimate, and a run on an
+idle two-core machine has not been made. `doc/verification.rst` has the
+cost of each step.
 
 ## Measured results
 
