@@ -94,13 +94,17 @@ def main():
         return 1
 
     target = args.target or f"`pnr UNIT={args.unit}`"
+    macros = int(values["macros"])
+    cells = f"{int(values['cells']):,}"
+    if macros:
+        cells += f" and {macros} macro{'s' if macros > 1 else ''}"
     row = [
         args.unit,
         f"{slack[('setup', 'WC')]:+.0f} / {slack[('setup', 'BC')]:+.0f} ps",
         f"{slack[('hold', 'WC')]:+.0f} / {slack[('hold', 'BC')]:+.0f} ps",
         str(drc),
         f"{int(values['unrouted_nets'])}",
-        f"{int(values['cells']):,}" + (f" and {int(values['macros'])} macros" if values["macros"] else ""),
+        cells,
         f"{values['core_area']:,.0f} um^2",
         f"{values['utilization']:.1f}%",
         f"{seconds / 60:.0f} min",
