@@ -623,8 +623,10 @@ ENCODE codeword
    channel interleaving and code block concatenation, with output bit i in
    bit i mod 8 of byte i / 8 from dst_addr. With two segments the output is
    segment 0 followed by segment 1, and when E_UCI is odd the last output bit
-   is 0. The codeword is written in whole 16-byte units and bits past E_UCI
-   in the last unit are written as 0.
+   is 0. Byte enables are set for bytes 0 to ceil(E_UCI / 8) - 1 only, and
+   bits past E_UCI in the last of these bytes are written as 0. The later
+   bytes of the last beat are not written, so a buffer of ceil(E_UCI / 8)
+   bytes is enough.
 
 Hit record
 ~~~~~~~~~~

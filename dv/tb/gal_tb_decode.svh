@@ -231,11 +231,12 @@
     int mismatches = 0;
     int first = -1;
     int pad_ones = 0;
-    int unit_bits = (expected.e + 127) / 128 * 128;
+    int out_bytes = (expected.e + 7) / 8;
+    int unit_bytes = (expected.e + 127) / 128 * 16;
     if (record.status != STATUS_OK) begin
       return;
     end
-    for (int i = 0; i < unit_bits; i++) begin
+    for (int i = 0; i < 8 * out_bytes; i++) begin
       byte unsigned value = mem_read8(job.data_lo + addr_t'(i / 8));
       if (i >= expected.e) begin
         if (value[i%8] !== 1'b0) pad_ones++;
@@ -246,10 +247,11 @@
     end
     expect_true($sformatf("encode ring %0d slot %0d e=%0d: %0d output bits differ, first at %0d",
                           job.ring, job.slot, expected.e, mismatches, first), mismatches == 0);
-    expect_true($sformatf("encode ring %0d slot %0d e=%0d: %0d bits past E_UCI in the last unit are not 0",
+    expect_true($sformatf("encode ring %0d slot %0d e=%0d: %0d bits past E_UCI in the last byte are not 0",
                           job.ring, job.slot, expected.e, pad_ones), pad_ones == 0);
-    expect_true($sformatf("encode ring %0d slot %0d: nothing written past the last unit", job.ring,
-                          job.slot), region_untouched(job.data_lo + addr_t'(unit_bits / 8), 16));
+    expect_true($sformatf("encode ring %0d slot %0d e=%0d: nothing written past byte ceil(E_UCI / 8) - 1",
+                          job.ring, job.slot, expected.e),
+                region_untouched(job.data_lo + addr_t'(out_bytes), unit_bytes - out_bytes + 16));
   endtask
 
   task automatic job_check_data(job_t job, gal_cpl_t record);

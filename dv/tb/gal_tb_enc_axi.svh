@@ -437,12 +437,7 @@
     void'(load_encode_cases("encode_strobes.txt"));
     foreach (enc_cases[i]) begin
       enc_job_t entry;
-      enc_submit(i % RingCount, enc_cases[i], 0, 1'b0, 1'b0, entry);
-
-      // the data are checked here, because the whole-unit check of check_encode would read the
-      // bytes left unwritten
-      job_table[job_key(entry.job.ring, entry.job.slot)].kind = JobPlain;
-      ring_publish(entry.job.ring);
+      enc_submit(i % RingCount, enc_cases[i], 0, 1'b0, 1'b1, entry);
       entries.push_back(entry);
     end
     engine_finish(1_000_000);

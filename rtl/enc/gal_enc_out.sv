@@ -14,6 +14,7 @@ module gal_enc_out
     localparam int unsigned BankBits = EncNMax / Banks,
     localparam int unsigned BankAddrW = PosW - BankW,
     localparam int unsigned FillW = $clog2(AxiDataW),
+    localparam int unsigned ByteW = $clog2(AxiStrbW),
     localparam int unsigned BeatCountW = 8,
     localparam int unsigned FifoDepth = 4
 ) (
@@ -121,6 +122,9 @@ module gal_enc_out
   gal_job_done_t done_q;
   logic [BeatCountW-1:0] beats_total_q;
   logic [BeatCountW-1:0] beats_pushed_q;
+  logic [AxiStrbW-1:0] last_strb_q;
+  logic [AxiStrbW-1:0] last_strb;
+  logic [ByteW-1:0] last_byte;
   logic release_valid_q;
   logic release_buffer_q;
   logic seg_open_q;
@@ -244,6 +248,15 @@ module gal_enc_out
   assign pipe_empty = !s1_valid && !s2_valid && !s3_valid && !s4_valid && !flush_q;
   assign pad_needed = job_q.two_seg && job_q.e_uci[0];
 
+  // byte enables of the last beat
+  assign last_byte = ByteW'((job.e_uci - UciEW'(1)) >> 3);
+
+  always_comb begin
+    for (int i = 0; i < AxiStrbW; i++) begin
+      last_strb[i] = (ByteW'(i) <= last_byte);
+    end
+  end
+
   // a killed segment that was being output gives its buffer back once the pipeline is empty
   assign release_open = (state_q == OUT_KILL) && pipe_empty && seg_open_q;
   assign release_event = (state_q == OUT_KILL) && pipe_empty && !seg_open_q && evt_valid
@@ -303,6 +316,7 @@ module gal_enc_out
       done_valid_q <= 1'b0;
       done_q <= '0;
       beats_total_q <= '0;
+      last_strb_q <= '0;
       col_q <= '0;
       row_q <= '0;
       len_this_q <= '0;
@@ -338,6 +352,7 @@ module gal_enc_out
             failed_q <= 1'b0;
             wr_issued_q <= 1'b0;
             beats_total_q <= BeatCountW'(((AxiDataW - 1) + 32'(job.e_uci)) >> 7);
+            last_strb_q <= last_strb;
             table_row_q <= '0;
             table_start_q <= '0;
             table_step_q <= EW'(job.rows);
@@ -736,14 +751,14 @@ module gal_enc_out
     if (s4_valid && !kill && (pack_total >= (FillW + 2)'(AxiDataW))) begin
       push_valid = 1'b1;
       push_beat.data = pack_sum[AxiDataW-1:0];
-      push_beat.strb = '1;
+      push_beat.strb = push_beat.last ? last_strb_q : '1;
     end else if (flush_q && !kill) begin
-      // the last unit is written whole, with zeros past the final coded bit
+      // zeros past the final coded bit
       push_valid = (fill_q != '0);
       for (int i = 0; i < AxiDataW; i++) begin
         push_beat.data[i] = pack_q[i] && ((FillW + 1)'(i) < (FillW + 1)'(fill_q));
       end
-      push_beat.strb = '1;
+      push_beat.strb = push_beat.last ? last_strb_q : '1;
     end else if ((state_q == OUT_KILL) && pipe_empty && evt_last_q && wr_issued_q
                  && (beats_pushed_q != beats_total_q)) begin
       // a killed job still owes the beats of its write, sent with no byte enabled

@@ -350,6 +350,16 @@ module gal_enc_tb;
     end
   end
 
+  // byte enables of a codeword beat
+  function automatic logic [AxiStrbW-1:0] beat_strobes(int e_uci, int beat);
+    int beats;
+    int last_bytes;
+    beats = (e_uci + 127) / 128;
+    last_bytes = (e_uci + 7) / 8 - 16 * (beats - 1);
+    if (beat != beats - 1) return '1;
+    return AxiStrbW'((17'h1 << last_bytes) - 1);
+  endfunction
+
   task automatic check_done(int id, gal_job_done_t done);
     job_t job;
     case_t item;
@@ -388,8 +398,8 @@ module gal_enc_tb;
         errors++;
       end
     end
-    // the beats queued before an abort in the pad state are whole and match the model, the rest
-    // carry no enabled byte
+    // the beats queued before an abort in the pad state carry their byte enables and match the
+    // model, the rest carry no enabled byte
     if (job.abort_at == ABORT_AT_PAD) begin
       bit ended;
       int whole;
@@ -402,12 +412,12 @@ module gal_enc_tb;
       whole = 0;
       wrong = 0;
       for (int b = 0; b < (item.e_uci + 127) / 128; b++) begin
-        int strobes;
-        strobes = 0;
-        for (int i = 0; i < 16; i++) strobes += int'(wr_strobed.exists(job.dst + 16 * b + i));
-        if (strobes == 16 && !ended) begin
+        logic [AxiStrbW-1:0] strobes;
+        strobes = '0;
+        for (int i = 0; i < 16; i++) strobes[i] = wr_strobed.exists(job.dst + 16 * b + i);
+        if (strobes == beat_strobes(item.e_uci, b) && !ended) begin
           whole++;
-          for (int i = 128 * b; i < 128 * b + 128; i++) begin
+          for (int i = 128 * b; i < 128 * b + 8 * $countones(strobes); i++) begin
             if (mem[job.dst+i/8][i%8] !== ((i < item.e_uci) ? item.out[i] : 1'b0)) wrong++;
           end
         end else if (strobes == 0) begin
@@ -438,10 +448,10 @@ module gal_enc_tb;
         wrong++;
       end
     end
-    for (int i = item.e_uci; i < 128 * beats; i++) begin
+    for (int i = item.e_uci; i < 8 * bytes; i++) begin
       if (mem[job.dst+i/8][i%8] !== 1'b0) wrong++;
     end
-    for (int i = 16 * beats; i < 16 * beats + 16; i++) begin
+    for (int i = bytes; i < 16 * beats + 16; i++) begin
       if (mem[job.dst+i] !== Unwritten) wrong++;
     end
     if (wrong != 0) begin
@@ -591,6 +601,19 @@ module gal_enc_tb;
           $display("ERROR write beat %0d of %0d has last %b", wr_index, wr_pending[0].beats,
                    enc_dma_wr_beat.last);
           errors++;
+        end
+
+        // beats sent after an abort enable no byte, so only the others are checked
+        if (job_of_dst.exists(wr_pending[0].addr) && enc_dma_wr_beat.strb != '0) begin
+          int e_uci;
+          logic [AxiStrbW-1:0] expected;
+          e_uci = cases[jobs[job_of_dst[wr_pending[0].addr]].case_index].e_uci;
+          expected = beat_strobes(e_uci, wr_index);
+          if (enc_dma_wr_beat.strb != expected) begin
+            $display("ERROR write beat %0d of %0d (E_UCI %0d) has strobes %h, expected %h",
+                     wr_index, wr_pending[0].beats, e_uci, enc_dma_wr_beat.strb, expected);
+            errors++;
+          end
         end
         wr_index++;
         if (wr_index == wr_pending[0].beats) begin
