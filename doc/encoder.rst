@@ -344,5 +344,5 @@ beat.
      - 32
      - 39.3 (8,064 bits in 205 cycles)
 
-The unit synthesizes to 68,717 cells with the generic Yosys ``synth`` and
+The unit synthesizes to 68,107 cells with the generic Yosys ``synth`` and
 ``stat`` commands (``make cells-enc``).

@@ -451,16 +451,6 @@ and `dv/formal/known_failures.txt`.
   at least 6), which a pipeline change could break.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
-- `top.encode_strobes` fails because the two chapters give different byte
-  enables for the last codeword beat. The Uplink encoder chapter (section
-  Concatenation and output) enables bytes 0 to ceil(E_UCI / 8) - 1 and
-  leaves the later bytes of the last beat unwritten. In the Interface
-  chapter (section Memory layouts, ENCODE codeword) the codeword is written
-  in whole 16-byte units with the bits past E_UCI as 0, and the design does
-  that: at E_UCI = 33 the last beat carries strobes 0xFFFF where the Uplink
-  encoder chapter asks for 0x001F. The testbench's check of every ENCODE
-  job follows the Interface chapter. The two chapters must be brought to
-  one rule.
 - `top.encode_one_write` fails because the codeword write is split at every
   256-byte boundary. The Uplink encoder chapter asks for one write of
   ceil(E_UCI / 128) beats, and the AXI4 manager section splits only reads at
