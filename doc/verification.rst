@@ -100,6 +100,110 @@ of ``rst_n``. One test is selected with ``make test-top TB_TESTS=<name>``.
        JOBS_DONE, IRQ_STATUS, STATUS), and a write presented then takes
        effect (COAL_TIMER)
 
+The rules of the interface chapter on ordering, aborts, completions,
+coalescing and requests that meet in one cycle are tested at the ports
+alone, with expected values from the interface chapter and the C model.
+Register writes that must meet an event of the block are swept over a range
+of cycles around it, and the test fails unless the sweep reached the same
+edge from both sides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Case
+     - Test
+     - Asserts
+   * - abort with a descriptor read in flight
+     - ``abort_in_flight``
+     - a good, a malformed and a failing descriptor whose read is in flight
+       at the ABORT write complete with STATUS_ABORTED, STATUS_BAD_DESC and
+       STATUS_DESC_FETCH and their tags, the descriptors behind them up to
+       the abort tail complete unread with tag 0 and cycles 0 in ring order,
+       the aborted DECODE reads no LLR, a write of 0 to ABORT and the
+       clearing of ENABLE leave the abort running, and ring base and size
+       writes answer SLVERR while it runs
+   * - abort behind a full completion ring
+     - ``abort_tail_moves``
+     - a record queued before the ABORT keeps its status and ABORT reads 1
+       until it is written, descriptors published past the abort tail are
+       read only after the abort ends, and a second ABORT moves the abort
+       tail over them
+   * - completion write that fails again on its retry
+     - ``cpl_retry``
+     - no completion write is issued while STATUS.FATAL is 1, clearing
+       IRQ_STATUS.FATAL alone starts no retry, a retry that fails sets both
+       FATAL bits again and leaves CPL_TAIL and JOBS_DONE, the good retry
+       writes the kept record with phase 0 first, and the records of a ring
+       aborted meanwhile follow the ones queued before them
+   * - interrupt timing
+     - ``coal_exact``
+     - ``irq`` rises exactly three edges after the write response that
+       brings the pending count to COAL_COUNT, and exactly COAL_TIMER plus
+       three edges after the response of a lone record, and a CPL_HEAD write
+       that consumes nothing restarts the timer
+   * - index writes as the block moves the other index
+     - ``index_race``
+     - a CPL_HEAD write swept across the edge at which a record's response
+       advances CPL_TAIL, and a RING_TAIL write swept across the edge at
+       which a descriptor's last beat advances RING_HEAD, both take effect
+   * - RING_TAIL moved back over a descriptor
+     - ``tail_back``
+     - the descriptor being read still completes, RING_HEAD advances by one
+       and the ring then fetches the (RING_TAIL - RING_HEAD) mod
+       2\ :sup:`RING_SIZE` descriptors that this arithmetic gives, each once.
+       gal_host_chk does not allow RING_HEAD to pass RING_TAIL, so
+       assertions are off from just before the last beat of that read until
+       RING_HEAD reads 1
+   * - ENABLE cleared during a read
+     - ``enable_clear``
+     - the descriptor in flight is held, dispatched and decoded, nothing more
+       is fetched until ENABLE is set again, and ring base and size writes
+       while ACTIVE and completion ring writes while not IDLE answer SLVERR
+       and change nothing
+   * - fetch order
+     - ``fetch_order``
+     - rings are read lowest number first among those enabled, not empty and
+       not holding a descriptor, one 64-byte read at a time, and STATUS is 0
+       with jobs held and RUN 0
+   * - slot reuse and the smallest rings
+     - ``slot_reuse``
+     - a slot overwritten as soon as RING_HEAD has passed it does not change
+       its held job, on rings and a completion ring of two entries
+   * - overlapping register accesses
+     - ``lite_overlap``
+     - a read completes while a write response waits and the reverse, and
+       a read taken at the same edge as a write returns the value from
+       before it
+   * - engine busy flags
+     - ``busy_flags``
+     - STATUS.ENC_BUSY and STATUS.DEC_BUSY are each seen during their own
+       engine's job and never during the other's, and neither is set by a
+       held job
+   * - malformed fields left out of ``bad_desc``
+     - ``bad_desc_fields``
+     - 35 more malformed descriptors (upper bits, alignments, reserved bytes
+       and counts of each opcode), a candidate list that ends exactly at
+       cce_count 256 runs, and a 64-candidate list whose last candidate is
+       out of range writes no hit
+   * - completion record fields
+     - ``cpl_fields``
+     - reserved bits are 0, cycles lies within the bounds set by the bus
+       events of the job, a CPL_SIZE write in a phase-0 pass restarts the
+       phase at 1 and keeps JOBS_DONE, and a RING_SIZE write sets a moved
+       RING_HEAD back to 0
+   * - reset asserted mid-cycle
+     - ``reset_async``
+     - every valid and ready output of both AXI ports and ``irq`` is low
+       0.1 ns after ``rst_n`` falls in the middle of a cycle with a read
+       address, a write or ``irq`` high, and every AXI4-Lite ready rises
+       exactly at the third edge after ``rst_n`` rises
+   * - ABORT at the offer and at the done of a DECODE
+     - ``abort_sweep``
+     - an ABORT 0 to 7 cycles after RUN gives STATUS_ABORTED and no hit, and
+       an ABORT swept over the end of a DECODE gives one completion each,
+       STATUS_ABORTED or STATUS_OK with its hit
+
 Layout builds
 -------------
 

@@ -248,6 +248,7 @@ module gal_tb;
 `include "gal_tb_tests.svh"
 `include "gal_tb_reset.svh"
 `include "gal_tb_front_end.svh"
+`include "gal_tb_host_order.svh"
 
   // watchdog
   longint unsigned watchdog_limit;

@@ -914,6 +914,21 @@
       "decode_full_rep_sat": test_decode_full_rep_sat();
       "decode_full_root": test_decode_full_root();
       "noise_time": test_noise_time();
+      "abort_in_flight": test_abort_in_flight();
+      "abort_tail_moves": test_abort_tail_moves();
+      "cpl_retry": test_cpl_retry();
+      "coal_exact": test_coal_exact();
+      "index_race": test_index_race();
+      "tail_back": test_tail_back();
+      "enable_clear": test_enable_clear();
+      "fetch_order": test_fetch_order();
+      "slot_reuse": test_slot_reuse();
+      "lite_overlap": test_lite_overlap();
+      "busy_flags": test_busy_flags();
+      "bad_desc_fields": test_bad_desc_fields();
+      "cpl_fields": test_cpl_fields();
+      "reset_async": test_reset_async();
+      "abort_sweep": test_abort_sweep();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

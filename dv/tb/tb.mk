@@ -32,8 +32,13 @@ TB_TESTS_SEARCH := search_bench search_bench_default search_random search_two_si
 	search_size_repeat search_cand_error search_gather_error search_abort search_reset mixed_rings \
 	search_cover search_abort_phases search_noise_time search_schedule_reuse threshold_halves
 
+# ordering, abort, coalescing and reset rules at the ports
+TB_TESTS_ORDER := abort_in_flight abort_tail_moves cpl_retry coal_exact index_race tail_back \
+	enable_clear fetch_order slot_reuse lite_overlap busy_flags bad_desc_fields cpl_fields \
+	reset_async abort_sweep
+
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE)
-TB_TESTS += $(TB_TESTS_DECODE_FULL) $(TB_TESTS_SEARCH)
+TB_TESTS += $(TB_TESTS_DECODE_FULL) $(TB_TESTS_SEARCH) $(TB_TESTS_ORDER)
 
 TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decode_n32.txt \
 	decode_bench.txt decode_long.txt decode_edges.txt encode_grid.txt encode_two_seg.txt \

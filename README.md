@@ -353,6 +353,15 @@ and `dv/formal/known_failures.txt`.
   draws the noise of a level after random draws that depend on the design's
   timing and on the threshold, so runs that differ in either also differ in
   their noise.
+- `top.coal_exact` fails because `irq` rises one cycle later than the
+  interface chapter gives. CPL_TAIL advances at the edge at which a record's
+  write response is accepted, IRQ_STATUS.CPL follows the condition one cycle
+  later and `irq` one cycle after that, so `irq` should be high from the
+  second edge after that response. With COAL_COUNT 2 and 3 it is high from
+  the third edge, and with COAL_TIMER 37 and 250 from the 40th and 253rd
+  edge instead of the 39th and 252nd. A CPL_HEAD write that consumes nothing
+  restarts the timer as specified. The stage that adds the cycle cannot be
+  told apart at the ports.
 - The error-rate gap with the default threshold is 0.195 dB, 0.203 dB and
   0.213 dB at levels 4, 8 and 16, within 0.06 dB of the 0.25 dB limit.
 - A clean frame decoded under an RNTI close in value to the sent one (within
