@@ -250,6 +250,7 @@ module gal_tb;
 `include "gal_tb_front_end.svh"
 `include "gal_tb_enc_axi.svh"
 `include "gal_tb_corner.svh"
+`include "gal_tb_host_order.svh"
 
   // watchdog
   longint unsigned watchdog_limit;

@@ -41,9 +41,14 @@ TB_TESTS_ENC_AXI := encode_bounds encode_latency_edges encode_strobes encode_one
 TB_TESTS_CORNER := corner_rep_order corner_zero_rule corner_two_sizes corner_abort_sizes \
 	corner_reset_async
 
+# ordering, abort, coalescing and reset rules at the ports
+TB_TESTS_ORDER := abort_in_flight abort_tail_moves cpl_retry coal_exact index_race tail_back \
+	enable_clear fetch_order slot_reuse lite_overlap busy_flags bad_desc_fields cpl_fields \
+	reset_async abort_sweep
+
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE)
 TB_TESTS += $(TB_TESTS_DECODE_FULL) $(TB_TESTS_SEARCH)
-TB_TESTS += $(TB_TESTS_ENC_AXI) $(TB_TESTS_CORNER)
+TB_TESTS += $(TB_TESTS_ENC_AXI) $(TB_TESTS_CORNER) $(TB_TESTS_ORDER)
 
 TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decode_n32.txt \
 	decode_bench.txt decode_long.txt decode_edges.txt encode_grid.txt encode_two_seg.txt \
