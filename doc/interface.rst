@@ -683,8 +683,10 @@ record. Entry i of the completion ring is at CPL_BASE + 16 i, where CPL_BASE
 is formed from CPL_BASE_HI and CPL_BASE_LO, and the ring holds
 2\ :sup:`CPL_SIZE` entries. Records are written in the order in which jobs
 finish, one at a time, to the entry at CPL_TAIL. CPL_TAIL advances by one,
-modulo 2\ :sup:`CPL_SIZE`, at the clock edge at which the record's write
-response is accepted without error, and JOBS_DONE counts at the same edge.
+modulo 2\ :sup:`CPL_SIZE`, at the clock edge after the one at which the
+record's write response is accepted without error, because the response
+passes the registered output of the AXI4 manager, and JOBS_DONE counts at
+the same edge.
 
 The ring is full when (CPL_TAIL + 1) mod 2\ :sup:`CPL_SIZE` equals
 CPL_HEAD. A record is not written while the ring is full, and jobs that

@@ -184,10 +184,15 @@ edge from both sides.
        aborted meanwhile follow the ones queued before them
    * - interrupt timing
      - ``coal_exact``
-     - ``irq`` rises exactly three edges after the write response that
+     - ``irq`` rises exactly four edges after the write response that
        brings the pending count to COAL_COUNT, and exactly COAL_TIMER plus
-       three edges after the response of a lone record, and a CPL_HEAD write
-       that consumes nothing restarts the timer
+       four edges after the response of a lone record, and a CPL_HEAD write
+       that consumes nothing restarts the timer. The test first found one
+       edge more than the interface chapter then gave, which had CPL_TAIL
+       advance at the response edge itself. The response reaches gal_host
+       through gal_dma's registered output, so that timing cannot hold in a
+       design whose unit boundaries are registered, and the chapter now
+       gives the edge after it
    * - index writes as the block moves the other index
      - ``index_race``
      - a CPL_HEAD write swept across the edge at which a record's response

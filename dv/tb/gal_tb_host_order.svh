@@ -441,7 +441,7 @@
       if (i < 2) expect_true($sformatf("no irq with %0d records pending", i + 1), port_irq_edge == 0);
     end
     expect_equal("edges from the third record's response to irq, COAL_COUNT 3",
-                 port_irq_edge - port_b_edges[2], 3);
+                 port_irq_edge - port_b_edges[2], 4);
     reg_expect("IRQ_STATUS at the count", OffsetIrqStatus, 32'h1);
     host_collect();
     wait_cycles(4);
@@ -460,7 +460,7 @@
                   port_b_edges.size() == 1);
       if (port_b_edges.size() == 1) begin
         expect_equal($sformatf("edges from the record's response to irq, COAL_TIMER %0d",
-                               timers[t]), port_irq_edge - port_b_edges[0], timers[t] + 3);
+                               timers[t]), port_irq_edge - port_b_edges[0], timers[t] + 4);
       end
       host_collect();
       wait_cycles(4);
@@ -497,7 +497,7 @@
     wait_b_edges(2, 5000);
     wait_cycles(20);
     expect_equal("edges from the second record's response to irq, COAL_COUNT 2",
-                 port_irq_edge - port_b_edges[1], 3);
+                 port_irq_edge - port_b_edges[1], 4);
     host_collect();
     port_irq_armed = 1'b0;
     host_drain(1000);
