@@ -299,14 +299,23 @@ SKIP`` with its reason instead of a pass.
        SKIP, because its pairs overlap only while the first verdict is
        deinterleaved, and a K of at most 64 takes 8 cycles, fewer than the
        second decode takes to end
+   * - ``list1-n128``
+     - ``test-engine``, ``test-crc``
+     - as at ``list2-n128``, and decodes above L = 1. For gal_crc at this
+       build, the abandon cases, whose boundaries are set at N = 512
+   * - ``list1-n64``
+     - ``test-crc``
+     - as at ``list2-n64``, and decodes above L = 1
    * - ``n128``
      - ``test-rrec``
      - nothing, as the test draws every code length up to the build's N
-   * - ``enc-n256``
+   * - ``enc-n128``
      - ``test-cons``, ``test-enc``
-     - encoder cases above N = 256, and code requests and builds above
-       N = 256. enc_two_seg and enc_evt_full print SKIP, as two segments take
-       N = 512 at least
+     - encoder cases above N = 128, and code requests and builds above the
+       build's N. The gal_enc test leaves out its two-segment, event-queue
+       and rate tests (SKIP), because two segments take N = 512 at least and
+       every code of an encoder N of 128 has E of at most 144, and it leaves
+       out and counts the write aborts, whose jobs write too few beats
 
 Each target was run on its own with ``LAYOUT_BUILD=<build>
 BUILD=build/builds/<build>``, which is what ``make test-builds`` runs.
@@ -320,9 +329,15 @@ BUILD=build/builds/<build>``, which is what ``make test-builds`` runs.
      - Left out per run
    * - ``test-engine``
      - ``list2-n128``
-     - 19 pass, 6 SKIP (bench, noise and roots on both seeds), 3 fail
-       (abandon on both seeds, abort on seed 1)
+     - 20 pass, 6 SKIP (bench, noise and roots on both seeds), 2 fail
+       (abandon on both seeds)
      - 4 of the directed cases and 30 of the 38 abandon cases, none of the
+       others
+   * - ``test-engine``
+     - ``list1-n128``
+     - 20 pass, 6 SKIP (bench, noise and roots on both seeds), 2 fail
+       (abandon on both seeds)
+     - 2 of the directed cases and 30 of the 39 abandon cases, none of the
        others
    * - ``test-crc``
      - ``list2-n64``
@@ -330,35 +345,44 @@ BUILD=build/builds/<build>``, which is what ``make test-builds`` runs.
        on seed 2)
      - 1 to 32 decodes of the 3 to 150 of a test, all 11 of abandon and all
        3 of accsat on seed 2
+   * - ``test-crc``
+     - ``list1-n64``
+     - 18 pass, 6 SKIP (abandon, accsat and close on both seeds)
+     - 1 to 39 decodes a test, 348 of 1,676 in all
+   * - ``test-crc``
+     - ``list1-n128``
+     - 22 pass, 2 SKIP (abandon on both seeds)
+     - the abandon cases
    * - ``test-rrec``
      - ``n128``
      - 3 of 3 pass
      - nothing
    * - ``test-cons``
-     - ``enc-n256``
+     - ``enc-n128``
      - 12 of 12 pass
-     - 268 encoder cases, about 11,160 code checks and 280 builds
+     - 308 encoder cases, about 17,850 code checks and 420 to 440 builds
    * - ``test-enc``
-     - ``enc-n256``
-     - 24 pass, 6 SKIP (enc_two_seg and enc_evt_full in each of the three
-       runs)
-     - 108 of the 146 encoder cases
+     - ``enc-n128``
+     - 21 pass, 9 SKIP (the two-segment, event-queue and rate tests in each
+       of the three runs)
+     - 130 of the 146 encoder cases and all 9 write aborts
 
-The three engine failures at ``list2-n128`` are known issues of this build.
-abandon keeps 8 of its 38 decodes, because most of its codes need an N above
-128, and with 2 of them abandoned it fails its own check that at least 5 end
-each way. abort seed 1 fails gal_tree_chk's ``a_abort_reported`` at cycle
-1351: an abort came while gal_tree_exec was draining after the last node,
-and gal_tree_exec does not record an abort in that state, so its end event
-is not flagged as aborted. gal_crc takes the abort from the job manager as
-well, so the verdict is still an aborted one. The engine test at full size
-passes abort on both seeds, so whether the gap is reached there has not been
-shown.
+The engine's abandon failures at ``list2-n128`` and ``list1-n128`` are known
+issues of these builds. abandon keeps 8 or 9 of its decodes, because most of
+its codes need an N above 128, and with 1 or 2 of them abandoned it fails its
+own check that at least 5 end each way. Drawing its codes at the build's N
+instead keeps them all, but the model then abandons only 1 to 4 of about 40
+decodes a seed, so the test was left as it is. The ``list2-n64`` and
+``list2-n128`` rows are of the tree before the list-size-1 builds, and the
+``enc-n128`` rows of the tree before the byte enables of the last codeword
+beat, which ``make test-enc`` at ``enc-n128`` also passes.
 
 The gal_crc test at ``list2-n128`` found that the chunk count did not fit
 its counters when a code filled every chunk (K of 121 to 128 at N = 128, and
 by the same count K of 57 to 64 at N = 64), so the decode never ended and the
-watchdog failed the run. The counters are now one bit wider.
+watchdog failed the run. The counters are now one bit wider. The engine test
+at ``list2-n128`` found that gal_tree_exec did not record an abort that came
+while it drained after the last node, which it now does.
 
 Coverage
 --------
