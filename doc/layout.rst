@@ -295,12 +295,17 @@ beats.
 Runs
 ----
 
-gal_dma is routed with no violation and positive slack at both corners.
+Each run below was made with ``make pnr UNIT=<module> NUM_CORES=4`` on a clone
+of the tree named in the table, with at most one other layout on the eight
+cores of the machine. The figures are those of ``syn/pnr_report.py``. Time is
+the sum of the stage logs' elapsed times, and memory is the largest peak of
+any stage, which is always detailed routing.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Build
      - Setup slack WC / BC
      - Hold slack WC / BC
      - DRC
@@ -310,26 +315,123 @@ gal_dma is routed with no violation and positive slack at both corners.
      - Utilization
      - Time
      - Memory
-     - Make target
+     - RTL
    * - gal_dma
-     - +59 / +805 ps
-     - +52 / +15 ps
+     - full size
+     - +109 / +761 ps
+     - +49 / +12 ps
      - 0
      - 0
-     - 28,071 and 2 macros
-     - 9,208 um^2
-     - 47.5%
-     - 138 min
-     - 8.4 GB
-     - ``pnr UNIT=gal_dma``
+     - 28,093 and 2 macros
+     - 9,307 um^2
+     - 47.1%
+     - 62 min
+     - 8.8 GB
+     - 137946c
+   * - gal_rrec
+     - ``n128``
+     - +232 / +686 ps
+     - +62 / +40 ps
+     - 0
+     - 0
+     - 22,717
+     - 6,830 um^2
+     - 46.3%
+     - 62 min
+     - 7.9 GB
+     - 137946c
+   * - gal_host
+     - full size
+     - +260 / +796 ps
+     - +38 / +36 ps
+     - 0
+     - 0
+     - 35,955
+     - 11,623 um^2
+     - 47.3%
+     - 80 min
+     - 11.8 GB
+     - fe3cabb
+   * - gal_cons
+     - ``enc-n128``
+     - +597 / +857 ps
+     - +55 / +20 ps
+     - 0
+     - 0
+     - 33,906 and 1 macro
+     - 11,037 um^2
+     - 45.5%
+     - 54 min
+     - 10.5 GB
+     - fe3cabb
+   * - gal_tree
+     - ``list1-n128``
+     - +21 / +577 ps
+     - +68 / +38 ps
+     - 0
+     - 0
+     - 19,986
+     - 5,525 um^2
+     - 45.7%
+     - 37 min
+     - 6.8 GB
+     - b694603
+   * - gal_node
+     - ``list1-n128``
+     - +82 / +700 ps
+     - +56 / +42 ps
+     - 0
+     - 0
+     - 31,689
+     - 8,956 um^2
+     - 45.0%
+     - 50 min
+     - 9.9 GB
+     - b694603
 
-In the gal_dma run, hold repair after clock tree synthesis inserted 129
-buffers at the register-file macro inputs, and 125 more after global routing.
-The detailed router on three threads left 6,622 violations after its first
-pass (43 min) and 766 after its second (21 min), then 438, 23, 6 and 6, and
-none after the stubborn-tile pass. Its peak was the run's memory figure.
+The detailed router needed four to six passes after the first. The counts of
+violations after each pass were:
 
-No other unit has been routed. The figures of the runs below are from their stage logs.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Violations after each pass
+     - Detailed routing
+   * - gal_dma
+     - 7,048, 757, 460, 5, 0
+     - 43 min
+   * - gal_rrec
+     - 7,604, 1,029, 867, 27, 0
+     - 45 min
+   * - gal_host
+     - 10,838, 1,832, 1,274, 59, 1, 1, 0
+     - 54 min with the pause
+   * - gal_cons
+     - 7,497, 555, 330, 10, 0
+     - 35 min
+   * - gal_tree
+     - 7,383, 1,139, 1,013, 38, 0
+     - 24 min
+   * - gal_node
+     - 9,013, 1,556, 1,201, 33, 5, 5, 0
+     - 35 min
+
+The gal_host run was paused for 7 minutes in its second pass, when the two
+detailed routers beside each other held 22 GB, and its time includes the
+pause. gal_dma and gal_rrec were laid out again from the current tree after
+the earlier runs: gal_dma after its flags were gated with their valid (it had
+been routed before that change with +59 / +805 ps and +52 / +15 ps), and
+gal_rrec after a run that was stopped in its second pass on a machine shared
+with synthesis runs. ``make gate-reset UNIT=<module>`` passes on the final
+netlists of gal_dma, gal_rrec, gal_host, gal_cons, gal_tree and gal_node.
+
+Earlier runs
+------------
+
+The units below have no routed layout. Each was run twice in earlier trees,
+on a machine shared with synthesis runs and builds, and stopped in detailed
+routing to give memory to other runs. The figures are from their stage logs.
 
 .. list-table::
    :header-rows: 1
@@ -344,13 +446,13 @@ No other unit has been routed. The figures of the runs below are from their stag
        routing, 6,565 violations after the first pass and 5,132 halfway
        through the second, stopped at 8.9 GB. A run of ``pnr-route`` from its
        global route was stopped at 70% of the first pass with 2,184
-       violations and 8.6 GB, to leave memory for a CI run
+       violations and 8.6 GB
      - ``pnr UNIT=gal_srch``
    * - gal_sort
      - detailed routing, first pass
      - at 30% utilization, before the port delays were referred to a
        register clock pin. Setup slack +223 ps at WC after global routing,
-       no hold violation, no overflow. Stopped for memory (see below)
+       no hold violation, no overflow. Stopped at 9.4 GB at 20% of the pass
      - ``pnr UNIT=gal_sort``
    * - gal_sort
      - detailed routing, first pass
@@ -358,26 +460,14 @@ No other unit has been routed. The figures of the runs below are from their stag
        logic moved into gal_sort_core. No setup or hold violation after the
        clock tree, setup slack +114 ps at WC after global routing (346,789
        um of wire). The first pass reached 50% with 3,477 violations and
-       8.3 GB after 40 minutes, and the run was stopped there, because it
-       could not end before the machine was needed for a CI run
+       8.3 GB after 40 minutes
      - ``pnr UNIT=gal_sort``
-   * - gal_host
-     - detailed routing, second pass
-     - at full size (35,167 cells). Setup slack +260 ps at WC after the
-       clock tree and +215 ps after global routing. The first pass of
-       detailed routing took 47 minutes and left 8,613 violations, and the
-       second reached 20% with 10,883 at 11.5 GB. Stopped after 3 hours
-       17 minutes on a machine shared with synthesis runs, because it could
-       not end before the CI run
-     - ``pnr UNIT=gal_host``
-   * - gal_rrec
-     - detailed routing, second pass
-     - at ``n128`` (23,258 cells). Setup slack +278 ps at WC after the
-       clock tree and +228 ps after global routing. The first pass of
-       detailed routing took 27 minutes and left 7,604 violations at 7.2 GB.
-       Stopped at the start of the second pass to free the machine for the
-       CI run
-     - ``pnr UNIT=gal_rrec``
+
+gal_host and gal_rrec had one such run each before the runs above: gal_host
+was stopped at 20% of the second pass with 10,883 violations and 11.5 GB,
+and gal_rrec at the start of its second pass with 7,604 violations. gal_enc
+has not been laid out, because it has no layout build under 40,000 cells
+(section Layout builds).
 
 gal_sort detailed routing
 -------------------------
