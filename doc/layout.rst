@@ -388,6 +388,18 @@ any stage, which is always detailed routing.
      - 50 min
      - 9.9 GB
      - b694603
+   * - gal_crc
+     - ``list1-n64``
+     - +151 / +708 ps
+     - +62 / +32 ps
+     - 0
+     - 0
+     - 34,846
+     - 9,516 um^2
+     - 46.2%
+     - 58 min
+     - 10.3 GB
+     - b694603
 
 The detailed router needed four to six passes after the first. The counts of
 violations after each pass were:
@@ -416,6 +428,9 @@ violations after each pass were:
    * - gal_node
      - 9,013, 1,556, 1,201, 33, 5, 5, 0
      - 35 min
+   * - gal_crc
+     - 9,571, 1,368, 834, 21, 4, 4, 0
+     - 37 min
 
 The gal_host run was paused for 7 minutes in its second pass, when the two
 detailed routers beside each other held 22 GB, and its time includes the
@@ -424,7 +439,7 @@ the earlier runs: gal_dma after its flags were gated with their valid (it had
 been routed before that change with +59 / +805 ps and +52 / +15 ps), and
 gal_rrec after a run that was stopped in its second pass on a machine shared
 with synthesis runs. ``make gate-reset UNIT=<module>`` passes on the final
-netlists of gal_dma, gal_rrec, gal_host, gal_cons, gal_tree and gal_node.
+netlists of gal_dma, gal_rrec, gal_host, gal_cons, gal_tree, gal_node and gal_crc.
 
 Earlier runs
 ------------
