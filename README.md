@@ -129,10 +129,17 @@ deliverable layout of the requirements, which comes after the paragraph that
 names `tests/cases/`, places the test-input folders under `dv/`. No file is
 taken from elsewhere, so there is no fixtures folder.
 
-The last full `.ci/run` before the changes of the layout builds and the new
-top-level tests passed in 1,169 s on all eight cores of an otherwise idle
-machine (empty HOME, fresh clone), with about 8,270 s of processor time. The Verification chapter (section CI time) gives the
-cost of each step and the history of the two-core runs.
+The last full `.ci/run`, of commit d14230b (this tree but for README
+edits), passed in 1,013 s on all eight cores of an otherwise idle machine
+(empty HOME, fresh clone, cold build folder), with 5,770 s of processor
+time: test 558 passed and 0 failed with `top.search_noise_time` and
+`top.encode_one_write` listed, coverage passed, formal 26 of 26,
+mutants-eqy 6 of 6, and mutants killed 32 of 38 rows with the other 6 proved
+equivalent. Its stages took, in wall and processor time, test 1,005 s and
+2,366 s, mutants 695 s and 2,094 s, formal 693 s and 763 s, lint 464 s and
+183 s, elab 370 s and 146 s, and mutants-eqy 177 s and 205 s. The
+Verification chapter (section CI time) gives the cost of each step and the
+history of the two-core runs.
 
 ## Measured results
 
@@ -155,9 +162,9 @@ cost of each step and the history of the two-core runs.
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
 | encode N=1,024 single block, last payload beat to last coded bit | at most 600 cycles | 283 cycles with gal_cons, 315 with a stand-in that answers after 80 cycles | `test-enc` |
 | the same at the top level, E from 1,024 to 8,192, no memory latency | at most 600 cycles | 89 to 282 cycles | `test-top` (encode_latency) |
-| encoder output at E = 8,192 | 32 coded bits per cycle (plan) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
+| encoder output at E = 8,192 | 32 coded bits per cycle (Uplink encoder chapter) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
 | reads in flight on one large gather | 8 | 8 at memory latency 0, 40 and 100 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
-| line and branch coverage per unit | at least 90% | lines 97.0% to 100% (gal_cons lowest, where the functions that build the reliability tables run only at elaboration), branch arms 94.9% (gal_tree) to 100% in every unit, every cover point hit | `coverage` |
+| line and branch coverage per unit | at least 90% | lines 97.0% (gal_cons, where the functions that build the reliability tables run only at elaboration) to 100%, branch arms 95.5% (gal_tree) to 100% in every unit, every cover point hit | `coverage` |
 
 ### Synthesis
 
@@ -241,10 +248,11 @@ and `dv/formal/known_failures.txt`.
   synth-top` (18.3 GB in Icarus), but `make gate-decode-build` runs out of
   its 8 GiB limit in verilation, as Verilator takes about 30 KB per cell
   (some 55 GB for the whole design), and Icarus rejects the DPI imports of
-  the top-level testbench. `make gate-reset` passes on every unit's
-  synthesized netlist and on the routed netlists of gal_host, gal_dma, gal_rrec, gal_cons, gal_tree, gal_node and gal_crc.
-  gal_tree's and gal_node's full-size netlists are older than the reset of
-  their flag registers and fail on those flags.
+  the top-level testbench. `make gate-reset` passes on the routed netlists
+  of gal_host, gal_dma, gal_rrec, gal_cons, gal_tree, gal_node and gal_crc,
+  and on the full-size synthesized netlists of every unit but gal_tree and
+  gal_node, which are older than the reset of their flag registers and fail
+  on those flags.
 - Area: gal_rrec is 67,947 cells, most of them its root-buffer flip-flops
   with their enable multiplexers, as ASAP7 has no enable flip-flop and the
   project has no clock-gate wrapper. gal_node keeps its 32-lane compare and
@@ -284,6 +292,7 @@ and `dv/formal/known_failures.txt`.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
 - CI time: no two-core run of `.ci/run` has been made on an idle machine.
-  The last eight-core run used about 8,270 s of processor time, under the
-  12,000 s that two cores give in 100 minutes, but the stages' own chains on
-  two cores have not been measured.
+  The last eight-core run used 5,770 s of processor time, under half of the
+  12,000 s that two cores give in 100 minutes, but the two-core wall time,
+  which follows the top-level testbench build and its tests, has not been
+  measured.
