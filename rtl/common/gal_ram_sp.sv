@@ -14,8 +14,8 @@ module gal_ram_sp #(
     output logic [Width-1:0] rdata
 );
 
-  // Arrays past this size go to macros in the ASAP7 build, as the flow refuses larger memories.
-  // A layout build lowers it so that its smaller memories stay on the macros of the full size.
+  // arrays past this size go to macros in the ASAP7 build, as the flow refuses larger memories.
+  // a layout build lowers it so that its smaller memories stay on the macros of the full size
   localparam int unsigned MacroBitsMin = `GAL_MACRO_BITS_MIN;
 `ifdef GAL_ASAP7_MACROS
   localparam bit MacroBuild = 1'b1;

@@ -134,8 +134,8 @@ module gal_cons_pi
     end
   end
 
-  // Entries are below K and take the bits of the build's largest K. The entries past that K stay
-  // zero, as a build holds no larger K.
+  // entries are below K and take the bits of the build's largest K. the entries past that K stay
+  // zero, as a build holds no larger K
   always_comb begin
     cons_crc_pi = '0;
     for (int b = 0; b < 2; b++) begin
