@@ -130,7 +130,7 @@ names `tests/cases/`, places the test-input folders under `dv/`. No file is
 taken from elsewhere, so there is no fixtures folder.
 
 The last full `.ci/run`, of commit d14230b (this tree but for README
-edits), passed in 1,013 s on all eight cores of an otherwise idle machine
+edits and lower-case RTL comments), passed in 1,013 s on all eight cores of an otherwise idle machine
 (empty HOME, fresh clone, cold build folder), with 5,770 s of processor
 time: test 558 passed and 0 failed with `top.search_noise_time` and
 `top.encode_one_write` listed, coverage passed, formal 26 of 26,
