@@ -19,6 +19,9 @@ package gal_pkg;
 `ifndef GAL_FG_WIDTH
   `define GAL_FG_WIDTH 64
 `endif
+`ifndef GAL_ENGINE_COUNT
+  `define GAL_ENGINE_COUNT 1
+`endif
   localparam int unsigned DecLogNMin = 5;
   localparam int unsigned DecLogNMax = `GAL_DEC_LOG_N_MAX;
   localparam int unsigned DecNMax = 1 << DecLogNMax;
@@ -227,6 +230,15 @@ package gal_pkg;
     logic err;
   } gal_llr_beat_t;
 
+  // list engines, each with two buffer pairs of its own: pair p belongs to engine p / 2
+  localparam int unsigned EngineCount = `GAL_ENGINE_COUNT;
+  localparam int unsigned EngineIdxW = (EngineCount > 1) ? $clog2(EngineCount) : 1;
+  localparam int unsigned PairsPerEngine = 2;
+  localparam int unsigned PairCount = PairsPerEngine * EngineCount;
+  localparam int unsigned PairIdxW = $clog2(PairCount);
+  localparam int unsigned VerdictSlots = 8;
+  localparam int unsigned VerdictIdxW = $clog2(VerdictSlots);
+
   // decoder front end
   localparam int unsigned HypTagW = 8;
   localparam int unsigned SchedDepth = DecNMax;
@@ -285,17 +297,17 @@ package gal_pkg;
   } gal_code_rsp_t;
 
   typedef struct packed {
-    logic buffer;
+    logic [PairIdxW-1:0] buffer;
     gal_hyp_ctx_t ctx;
   } gal_build_req_t;
 
   typedef struct packed {
-    logic buffer;
+    logic [PairIdxW-1:0] buffer;
     logic [HypTagW-1:0] tag;
   } gal_buf_done_t;
 
   typedef struct packed {
-    logic buffer;
+    logic [PairIdxW-1:0] buffer;
     logic [HypTagW-1:0] tag;
     logic [LogNW-1:0] n_log2;
     gal_rm_mode_e mode;
@@ -303,7 +315,7 @@ package gal_pkg;
   } gal_fill_req_t;
 
   typedef struct packed {
-    logic buffer;
+    logic [PairIdxW-1:0] buffer;
     logic [HypTagW-1:0] tag;
     logic err;
   } gal_fill_done_t;
@@ -535,7 +547,7 @@ package gal_pkg;
   // srch
   localparam int unsigned SrchJobSlots = 4;
   localparam int unsigned SrchJobIdxW = 2;
-  localparam int unsigned SrchPairs = 2;
+  localparam int unsigned SrchPairs = PairCount;
   localparam int unsigned CandPerBeat = AxiBeatBytes / 4;
 
   typedef struct packed {
