@@ -10,4 +10,5 @@ gal_pkg.sv
 -F sort/sort.f
 -F crc/crc.f
 -F enc/enc.f
+top/gal_engine.sv
 top/gal_top.sv
