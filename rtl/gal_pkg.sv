@@ -628,7 +628,7 @@ package gal_pkg;
   // host
   localparam logic [AxilDataW-1:0] RegIdValue = 32'h4741_4C53;
   localparam logic [AxilDataW-1:0] RegBuildValue = {
-    16'h0, 4'(RingCount), 4'(ListMax), 4'(EncLogNMax), 4'(DecLogNMax)
+    12'h0, 4'(EngineCount), 4'(RingCount), 4'(ListMax), 4'(EncLogNMax), 4'(DecLogNMax)
   };
   localparam logic [AxilAddrW-1:0] RegId = 12'h000;
   localparam logic [AxilAddrW-1:0] RegBuild = 12'h004;
