@@ -211,12 +211,23 @@ module gal_tb_cover
 
   // list engine, at the first LLR beat of each node, because tree_node_start marks only the
   // first node of a decode
+  logic [EngineCount-1:0] node_first;
+  gal_node_cmd_t [EngineCount-1:0] node_cmd;
+
+  for (genvar e = 0; e < EngineCount; e++) begin : g_node_probe
+    assign node_first[e] = gal_tb.u_dut.g_engine[e].u_engine.tree_node_llr_valid &&
+        gal_tb.u_dut.g_engine[e].u_engine.tree_node_llr_first;
+    assign node_cmd[e] = gal_tb.u_dut.g_engine[e].u_engine.tree_node_cmd;
+  end
+
   always @(posedge clk) begin
-    if (rst_n && gal_tb.u_dut.tree_node_llr_valid && gal_tb.u_dut.tree_node_llr_first) begin
-      node_class = int'(gal_tb.u_dut.tree_node_cmd.node_class);
-      node_size = int'(gal_tb.u_dut.tree_node_cmd.level);
-      node_list = int'(gal_tb.u_dut.tree_node_cmd.list_log2);
-      node_cover.sample();
+    for (int e = 0; e < EngineCount; e++) begin
+      if (rst_n && node_first[e]) begin
+        node_class = int'(node_cmd[e].node_class);
+        node_size = int'(node_cmd[e].level);
+        node_list = int'(node_cmd[e].list_log2);
+        node_cover.sample();
+      end
     end
   end
 
@@ -225,7 +236,7 @@ module gal_tb_cover
   engine_job_t enc_jobs[$];
   logic [RingCount-1:0] dec_abort_q;
   logic [RingCount-1:0] enc_abort_q;
-  bit dec_running;
+  bit [EngineCount-1:0] dec_running;
   int dispatched[int];
 
   function automatic int dispatch_key(int ring, int slot);
@@ -274,7 +285,7 @@ module gal_tb_cover
     if (index > 0) begin
       return PhaseStaged;
     end
-    if (dec_running) begin
+    if (dec_running != '0) begin
       return PhaseDecode;
     end
     return dec_jobs[index].engine_done ? PhaseWrite : PhaseFront;
@@ -315,7 +326,7 @@ module gal_tb_cover
       enc_jobs.delete();
       dec_abort_q <= '0;
       enc_abort_q <= '0;
-      dec_running = 1'b0;
+      dec_running = '0;
     end else begin
       // dispatch
       if (gal_tb.u_dut.host_srch_job_valid && gal_tb.u_dut.srch_host_job_ready) begin
@@ -332,13 +343,15 @@ module gal_tb_cover
       end
 
       // decoder progress
-      if (gal_tb.u_dut.srch_tree_start_valid && gal_tb.u_dut.tree_srch_start_ready) begin
-        dec_running = 1'b1;
-      end
-      if (gal_tb.u_dut.crc_srch_verdict_valid && gal_tb.u_dut.srch_crc_verdict_ready) begin
-        dec_running = 1'b0;
-        if (dec_jobs.size() != 0) begin
-          dec_jobs[0].engine_done = 1'b1;
+      for (int e = 0; e < EngineCount; e++) begin
+        if (gal_tb.u_dut.srch_tree_start_valid[e] && gal_tb.u_dut.tree_srch_start_ready[e]) begin
+          dec_running[e] = 1'b1;
+        end
+        if (gal_tb.u_dut.crc_srch_verdict_valid[e] && gal_tb.u_dut.srch_crc_verdict_ready[e]) begin
+          dec_running[e] = 1'b0;
+          if (dec_jobs.size() != 0) begin
+            dec_jobs[0].engine_done = 1'b1;
+          end
         end
       end
 

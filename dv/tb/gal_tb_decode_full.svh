@@ -434,14 +434,16 @@
       if (u_dut.rrec_srch_filled_valid && u_dut.srch_rrec_filled_ready) begin
         hyp_filled_cycle[int'(u_dut.rrec_srch_filled.tag)] = cycle;
       end
-      if (u_dut.crc_srch_verdict_valid && u_dut.srch_crc_verdict_ready) begin
-        hyp_probe.tag = int'(u_dut.crc_srch_verdict.tag);
-        hyp_probe.filled_cycle = hyp_filled_cycle.exists(hyp_probe.tag) ?
-            hyp_filled_cycle[hyp_probe.tag] : 0;
-        hyp_probe.verdict_cycle = cycle;
-        hyp_probe.hit = u_dut.crc_srch_verdict.hit;
-        hyp_times.push_back(hyp_probe);
-        hyp_filled_cycle.delete(hyp_probe.tag);
+      for (int e = 0; e < EngineCount; e++) begin
+        if (u_dut.crc_srch_verdict_valid[e] && u_dut.srch_crc_verdict_ready[e]) begin
+          hyp_probe.tag = int'(u_dut.crc_srch_verdict[e].tag);
+          hyp_probe.filled_cycle = hyp_filled_cycle.exists(hyp_probe.tag) ?
+              hyp_filled_cycle[hyp_probe.tag] : 0;
+          hyp_probe.verdict_cycle = cycle;
+          hyp_probe.hit = u_dut.crc_srch_verdict[e].hit;
+          hyp_times.push_back(hyp_probe);
+          hyp_filled_cycle.delete(hyp_probe.tag);
+        end
       end
     end
   end

@@ -281,7 +281,7 @@
           wait_start = cycle;
           do begin
             @(negedge clk);
-          end while (!(u_dut.srch_tree_start_valid && u_dut.tree_srch_start_ready) &&
+          end while (!(|(u_dut.srch_tree_start_valid & u_dut.tree_srch_start_ready)) &&
                      cycle - wait_start < 20000);
           expect_true("decode started within 20000 cycles", cycle - wait_start < 20000);
           wait_cycles(30);

@@ -21,7 +21,7 @@
                         job);
       while (start_cycle == 0 && cycle - submit_cycle < 20000) begin
         @(negedge clk);
-        if (u_dut.srch_tree_start_valid) start_cycle = cycle;
+        if (|u_dut.srch_tree_start_valid) start_cycle = cycle;
       end
       host_drain(100_000);
 

@@ -5,6 +5,9 @@
 
   typedef struct {
     int tag;
+    int engine;
+    int prev;
+    int next;
     longint unsigned start_cycle;
     longint unsigned front_cycle;
     longint unsigned filled_cycle;
@@ -21,15 +24,17 @@
     int n;
   } hyp_expect_t;
 
-  // one entry per engine start, in start order. The front cycle is the last filled or built
-  // handshake of the start's tag since that tag's previous start, 0 when there was none, and the
-  // filled and built cycles are those two handshakes apart.
+  // one entry per engine start, in start order over all engines. The front cycle is the last
+  // filled or built handshake of the start's tag since that tag's previous start, 0 when there
+  // was none, and the filled and built cycles are those two handshakes apart. prev and next link
+  // the starts of one engine, -1 at either end.
   srch_hyp_t srch_hyps[$];
   longint unsigned srch_front_cycle[int];
   longint unsigned srch_filled_cycle[int];
   longint unsigned srch_built_cycle[int];
-  int srch_end_next;
-  int srch_verdict_next;
+  int srch_engine_last[EngineCount];
+  int srch_end_wait[EngineCount][$];
+  int srch_verdict_wait[EngineCount][$];
   int srch_probe_errors;
 
   always @(posedge clk) begin
@@ -38,8 +43,11 @@
       srch_front_cycle.delete();
       srch_filled_cycle.delete();
       srch_built_cycle.delete();
-      srch_end_next = 0;
-      srch_verdict_next = 0;
+      for (int e = 0; e < EngineCount; e++) begin
+        srch_engine_last[e] = -1;
+        srch_end_wait[e].delete();
+        srch_verdict_wait[e].delete();
+      end
       srch_probe_errors = 0;
     end else begin
       if (u_dut.rrec_srch_filled_valid && u_dut.srch_rrec_filled_ready) begin
@@ -50,54 +58,85 @@
         srch_front_cycle[int'(u_dut.cons_srch_built.tag)] = cycle;
         srch_built_cycle[int'(u_dut.cons_srch_built.tag)] = cycle;
       end
-      if (u_dut.srch_tree_start_valid && u_dut.tree_srch_start_ready) begin
-        srch_hyp_t hyp;
-        hyp = '{default: 0};
-        hyp.tag = int'(u_dut.srch_tree_start.tag);
-        hyp.start_cycle = cycle;
-        if (srch_front_cycle.exists(hyp.tag)) begin
-          hyp.front_cycle = srch_front_cycle[hyp.tag];
-          srch_front_cycle.delete(hyp.tag);
+      for (int e = 0; e < EngineCount; e++) begin
+        if (u_dut.srch_tree_start_valid[e] && u_dut.tree_srch_start_ready[e]) begin
+          srch_hyp_t hyp;
+          hyp = '{default: 0};
+          hyp.tag = int'(u_dut.srch_tree_start[e].tag);
+          hyp.engine = e;
+          hyp.prev = srch_engine_last[e];
+          hyp.next = -1;
+          hyp.start_cycle = cycle;
+          if (srch_front_cycle.exists(hyp.tag)) begin
+            hyp.front_cycle = srch_front_cycle[hyp.tag];
+            srch_front_cycle.delete(hyp.tag);
+          end
+          if (srch_filled_cycle.exists(hyp.tag)) begin
+            hyp.filled_cycle = srch_filled_cycle[hyp.tag];
+            srch_filled_cycle.delete(hyp.tag);
+          end
+          if (srch_built_cycle.exists(hyp.tag)) begin
+            hyp.built_cycle = srch_built_cycle[hyp.tag];
+            srch_built_cycle.delete(hyp.tag);
+          end
+
+          // an engine starts its hypotheses in number order
+          if (hyp.prev >= 0) begin
+            if (byte'(hyp.tag - srch_hyps[hyp.prev].tag) <= 0) srch_probe_errors++;
+            srch_hyps[hyp.prev].next = srch_hyps.size();
+          end
+          srch_engine_last[e] = srch_hyps.size();
+          srch_end_wait[e].push_back(srch_hyps.size());
+          srch_verdict_wait[e].push_back(srch_hyps.size());
+          srch_hyps.push_back(hyp);
         end
-        if (srch_filled_cycle.exists(hyp.tag)) begin
-          hyp.filled_cycle = srch_filled_cycle[hyp.tag];
-          srch_filled_cycle.delete(hyp.tag);
+
+        if (u_dut.tree_srch_end_valid[e]) begin
+          if (srch_end_wait[e].size() != 0) begin
+            srch_hyps[srch_end_wait[e].pop_front()].end_cycle = cycle;
+          end else begin
+            srch_probe_errors++;
+          end
         end
-        if (srch_built_cycle.exists(hyp.tag)) begin
-          hyp.built_cycle = srch_built_cycle[hyp.tag];
-          srch_built_cycle.delete(hyp.tag);
-        end
-        srch_hyps.push_back(hyp);
-      end
-      if (u_dut.tree_crc_end_valid) begin
-        if (srch_end_next < srch_hyps.size()) begin
-          srch_hyps[srch_end_next].end_cycle = cycle;
-          srch_end_next++;
-        end else begin
-          srch_probe_errors++;
-        end
-      end
-      if (u_dut.crc_srch_verdict_valid && u_dut.srch_crc_verdict_ready) begin
-        if (srch_verdict_next < srch_hyps.size() &&
-            srch_hyps[srch_verdict_next].tag == int'(u_dut.crc_srch_verdict.tag)) begin
-          srch_hyps[srch_verdict_next].verdict_cycle = cycle;
-          srch_hyps[srch_verdict_next].verdict = u_dut.crc_srch_verdict;
-          srch_verdict_next++;
-        end else begin
-          srch_probe_errors++;
+
+        if (u_dut.crc_srch_verdict_valid[e] && u_dut.srch_crc_verdict_ready[e]) begin
+          if (srch_verdict_wait[e].size() != 0 &&
+              srch_hyps[srch_verdict_wait[e][0]].tag == int'(u_dut.crc_srch_verdict[e].tag)) begin
+            int h = srch_verdict_wait[e].pop_front();
+            srch_hyps[h].verdict_cycle = cycle;
+            srch_hyps[h].verdict = u_dut.crc_srch_verdict[e];
+          end else begin
+            srch_probe_errors++;
+          end
         end
       end
     end
   end
 
+  // the starts of one job in number order. A job holds far fewer than 128 hypotheses, so the
+  // 8-bit tags are ordered by their distance from the tag of the job's first start
+  function automatic void job_order(int first, int count, ref int order[$]);
+    order.delete();
+    for (int h = first; h < first + count && h < srch_hyps.size(); h++) begin
+      int at = order.size();
+      while (at > 0 && byte'(srch_hyps[order[at-1]].tag - srch_hyps[first].tag) >
+                       byte'(srch_hyps[h].tag - srch_hyps[first].tag)) begin
+        at--;
+      end
+      order.insert(at, h);
+    end
+  endfunction
+
   // the engine's verdicts of one job against the model, hypothesis by hypothesis
   function automatic void check_verdicts(string who, int first, hyp_expect_t expected[$]);
     int seen = srch_hyps.size() - first;
-    expect_equal({who, ": probe errors (an end or verdict without its start)"},
+    int order[$];
+    expect_equal({who, ": probe errors (an end or verdict without its start, or starts of an engine out of number order)"},
                  srch_probe_errors, 0);
     expect_equal({who, ": engine starts"}, seen, expected.size());
+    job_order(first, seen, order);
     for (int h = 0; h < expected.size() && h < seen; h++) begin
-      srch_hyp_t hyp = srch_hyps[first + h];
+      srch_hyp_t hyp = srch_hyps[order[h]];
       dec_expect_t model = expected[h].expected;
       string line = $sformatf("%s hypothesis %0d", who, h);
       expect_true({line, ": end and verdict seen"}, hyp.end_cycle != 0 && hyp.verdict_cycle != 0);
@@ -180,7 +219,7 @@
   // and its schedule is not built. A handshake counts from the cycle after it, because the start
   // can follow it no earlier.
   function automatic longint unsigned sched_wait(int h);
-    longint unsigned idle_after = (h > 0) ? srch_hyps[h-1].end_cycle : 0;
+    longint unsigned idle_after = (srch_hyps[h].prev >= 0) ? srch_hyps[srch_hyps[h].prev].end_cycle : 0;
     longint unsigned filled = srch_hyps[h].filled_cycle;
     longint unsigned after = (filled > idle_after) ? filled : idle_after;
     return clamp_span(after, srch_hyps[h].built_cycle, srch_hyps[h].start_cycle - 1);
@@ -198,8 +237,8 @@
         if (h == first) sum.sched_wait_first += wait_cycles;
         if (wait_cycles != 0) sum.sched_waits++;
       end
-      if (h + 1 < first + count && h + 1 < srch_hyps.size()) begin
-        srch_hyp_t next = srch_hyps[h + 1];
+      if (srch_hyps[h].next >= 0 && srch_hyps[h].next < first + count) begin
+        srch_hyp_t next = srch_hyps[srch_hyps[h].next];
         period = next.start_cycle - srch_hyps[h].start_cycle;
         sum.gap_sum += real'(next.start_cycle) - real'(srch_hyps[h].end_cycle);
         sum.gaps++;
@@ -231,13 +270,15 @@
 
   // one line a hypothesis under +SEARCH_TIME_TRACE, to compare runs and builds
   function automatic void trace_hyps(string who, region_t region, cand_t cands[$], int first);
+    int order[$];
     if (!$test$plusargs("SEARCH_TIME_TRACE")) return;
+    job_order(first, cands.size(), order);
     foreach (cands[c]) begin
       srch_hyp_t hyp;
-      if (first + c >= srch_hyps.size()) break;
-      hyp = srch_hyps[first + c];
-      note($sformatf("trace %s cand %0d cce %0d llr %08h start %0d filled %0d built %0d end %0d verdict %0d hit %0d metric %0d",
-                     who, c, cands[c].start, cand_hash(region, cands[c]), hyp.start_cycle,
+      if (c >= order.size()) break;
+      hyp = srch_hyps[order[c]];
+      note($sformatf("trace %s cand %0d cce %0d llr %08h engine %0d start %0d filled %0d built %0d end %0d verdict %0d hit %0d metric %0d",
+                     who, c, cands[c].start, cand_hash(region, cands[c]), hyp.engine, hyp.start_cycle,
                      hyp.filled_cycle, hyp.built_cycle, hyp.end_cycle, hyp.verdict_cycle,
                      hyp.verdict.hit, hyp.verdict.abs_metric));
     end
