@@ -197,8 +197,9 @@ SHELL_NETLIST = $(SHELL_WORK)/$(TOP).v
 SYNTH_NETLISTS = $(foreach unit,$(SYNTH_UNITS),$(call unit_netlist,$(unit))) $(SHELL_NETLIST)
 
 # the black boxes carry every parameter of their modules, which OpenSTA cannot read. gal_top
-# overrides none of them, so they are dropped
-$(SHELL_NETLIST): rtl/top/gal_top.sv rtl/common/gal_rst_sync.sv rtl/gal_pkg.sv
+# overrides none of them, so they are dropped. gal_engine is flattened into the shell, so the
+# engine units are named g_engine[<e>].u_engine.u_<unit> in it
+$(SHELL_NETLIST): rtl/top/gal_top.sv rtl/top/gal_engine.sv rtl/common/gal_rst_sync.sv rtl/gal_pkg.sv
 	@mkdir -p $(SHELL_WORK)
 	@echo "$$(git log -1 --format=%h -- $^)$$(git diff --quiet HEAD -- $^ \
 	  || echo ' with uncommitted changes')" > $(SHELL_WORK)/rtl_commit
@@ -206,7 +207,7 @@ $(SHELL_NETLIST): rtl/top/gal_top.sv rtl/common/gal_rst_sync.sv rtl/gal_pkg.sv
 	  DESIGN_NAME=$(TOP) UNIT_F=$(abspath $(RTL_F)) SYNTH_BLACKBOXES="$(SYNTH_UNITS)" \
 	  SYNTH_HIERARCHICAL=0 WORK_HOME=$(SHELL_WORK) NUM_CORES=$(NUM_CORES) \
 	  $(if $(LAYOUT_BUILD),LAYOUT_BUILD=$(LAYOUT_BUILD)) $(SHELL_SYNTH)
-	perl -0pe 's/^(  gal_\w+) #\(\n.*?^  \) (u_\w+ \()$$/$$1 $$2/gms' $(SHELL_SYNTH) > $@
+	perl -0pe 's/^(  gal_\w+) #\(\n.*?^  \) (\S+ +\()$$/$$1 $$2/gms' $(SHELL_SYNTH) > $@
 
 .NOTPARALLEL: synth-top
 

@@ -4,11 +4,24 @@ load_design 1_2_yosys.v 1_synth.sdc
 # resets are unbuffered until placement, so only data pins are timed here
 set sta_recovery_removal_checks_enabled 0
 
-# one path group per instance under the top, so each unit gets its own worst slack
+# one path group per instance under the top, so each unit gets its own worst slack. A list
+# engine wrapper that synthesis kept as a level is looked through, so that its units are grouped
+# one by one
+proc unit_of { name } {
+  set levels [split $name /]
+  if { [llength $levels] < 2 } {
+    return "(top)"
+  }
+  set unit [lindex $levels 0]
+  if { [string match *u_engine $unit] && [llength $levels] > 2 } {
+    set unit $unit/[lindex $levels 1]
+  }
+  return $unit
+}
+
 set units {}
 foreach leaf [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
-  set name [get_full_name $leaf]
-  set unit [expr { [string first / $name] < 0 ? "(top)" : [lindex [split $name /] 0] }]
+  set unit [unit_of [get_full_name $leaf]]
   if { ![info exists leaves($unit)] } {
     lappend units $unit
   }
@@ -49,8 +62,12 @@ proc stage_points { unit pattern side } {
   if { $::alone eq "" } {
     set points {}
     if { [info exists ::leaves($unit)] } {
+      # the unit's name is compared whole, because a generate index in it reads as a pattern
+      set prefix $unit/
       foreach leaf $::leaves($unit) {
-        if { [string match $unit/$pattern [get_full_name $leaf]] } {
+        set name [get_full_name $leaf]
+        if { [string equal -length [string length $prefix] $prefix $name] &&
+             [string match $pattern [string range $name [string length $prefix] end]] } {
           lappend points $leaf
         }
       }
@@ -94,9 +111,32 @@ if { [info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) eq "0" } {
   set stage_list {}
 }
 
+# the stages of every list engine of the whole design, each found by its gal_tree instance
+# (u_tree at one engine without the wrapper, g_engine[<e>].u_engine.u_tree or
+# g_engine[<e>].u_engine/u_tree with it)
+set engine_prefixes {}
+if { $alone ne "" } {
+  set engine_prefixes [list ""]
+} else {
+  foreach unit $units {
+    if { [regexp {^(.*)u_tree$} $unit -> prefix] } {
+      lappend engine_prefixes $prefix
+    }
+  }
+}
+
 puts "\nlist-step loop stages (ps)"
+if { [llength $stage_list] && ![llength $engine_prefixes] } {
+  puts "no list engine found"
+}
 set stages_done {}
-foreach {from from_pattern to to_pattern} $stage_list {
+set engine_stages {}
+foreach prefix $engine_prefixes {
+  foreach {from from_pattern to to_pattern} $stage_list {
+    lappend engine_stages $prefix$from $from_pattern $prefix$to $to_pattern
+  }
+}
+foreach {from from_pattern to to_pattern} $engine_stages {
   if { $alone ne "" && $from ne $alone && $to ne $alone } {
     continue
   }

@@ -13,6 +13,7 @@ LEAVES = re.compile(r"leaf cells (\d+)$")
 PART = re.compile(r"part (\S+) (\S+) (\d+) (\d+)$")
 PATH = re.compile(r"path (-?\d+) (\S+) (\S+) (\S+) (\S+)$")
 PEAK = re.compile(r"sta peak (\d+) KB, (\d+\.\d+) s$")
+ENGINE_INDEX = re.compile(r"g_engine\\?\[(\d+)\\?\]")
 SECTIONS = ("worst setup slack (ps)", "unit parts", "paths between units", "worst paths",
             "worst path", "end of report")
 PART_ROW = re.compile(r"(\S+)\s+(-?\d+|none)\s+(\d+)\s+(\d+)$")
@@ -46,6 +47,33 @@ def parse_lines(lines, pattern, path, section):
             raise ReportError(f"{path}: unparsed line in '{section}': {line}")
         parsed.append(match)
     return parsed
+
+
+def instance_units(parts, units, path):
+    """The unit of every instance with cells under gal_top, in the order of `units`.
+
+    A unit sits under the top as u_<unit>, and a list engine unit of the flattened shell as
+    g_engine[<e>].u_engine.u_<unit>, one for each engine."""
+    found = {}
+    for instance in parts:
+        if instance == "(top)":
+            continue
+        leaf = instance.replace("\\", "").rsplit(".", 1)[-1]
+        unit = "gal_" + leaf.removeprefix("u_")
+        if not leaf.startswith("u_") or unit not in units:
+            raise ReportError(f"{path}: cells in {instance}, which is not a unit")
+        found[instance] = unit
+    missing = [unit for unit in units if unit not in found.values()]
+    if missing or "(top)" not in parts:
+        raise ReportError(f"{path}: no cells of {' '.join(missing) or 'gal_top'}")
+    return dict(sorted(found.items(), key=lambda item: (units.index(item[1]), item[0])))
+
+
+def instance_label(instance, unit, instances):
+    if list(instances.values()).count(unit) == 1:
+        return unit
+    match = ENGINE_INDEX.search(instance)
+    return f"{unit}[{match[1]}]" if match else instance
 
 
 def unit_alone(work):
@@ -131,13 +159,10 @@ def main():
         if set(figures) != {"worst", "tns", "leaves"}:
             raise ReportError(f"{args.timing}: worst slack, tns or leaf count missing")
 
-        instances = {f"u_{unit.removeprefix('gal_')}": unit for unit in args.units}
         parts = {}
         for match in parse_lines(sections["unit parts"], PART, args.timing, "unit parts"):
             parts.setdefault(match[1], {})[match[2]] = (int(match[3]), int(match[4]))
-        if set(parts) != set(instances) | {"(top)"}:
-            raise ReportError(f"{args.timing}: the units with cells are not "
-                              f"{sorted(instances)} and gal_top's own")
+        instances = instance_units(parts, args.units, args.timing)
         linked = sum(count for unit in parts.values() for count, _ in unit.values())
         if linked != figures["leaves"]:
             raise ReportError(f"{args.timing}: the parts hold {linked} cells, the design "
@@ -170,6 +195,7 @@ def main():
             states[unit] = rtl_state(work, unit_sources(unit))
         shell_work = args.build / "synth-top" / f"gal_top{args.suffix}"
         states["gal_top"] = rtl_state(shell_work, ["rtl/top/gal_top.sv",
+                                                   "rtl/top/gal_engine.sv",
                                                    "rtl/common/gal_rst_sync.sv",
                                                    "rtl/gal_pkg.sv"])
     except (ReportError, OSError) as error:
@@ -189,12 +215,13 @@ def main():
         named = ", ".join(f"{name} {count:,} {part_area:,}"
                           for name, (count, part_area) in largest)
         slack = str(alone[unit]) if unit in alone else "-"
-        print(f"{unit:<10} {slack:>6} {cells:>10,} {area:>9,}  {named}")
+        label = instance_label(instance, unit, instances)
+        print(f"{label:<10} {slack:>6} {cells:>10,} {area:>9,}  {named}")
     shell_cells, shell_area = parts["(top)"]["(top)"]
     total_area += shell_area
     print(f"{'gal_top':<10} {'':>6} {shell_cells:>10,} {shell_area:>9,}")
     print(f"{'total':<10} {'':>6} {figures['leaves']:>10,} {total_area:>9,}")
-    untimed = [unit for unit in instances.values() if unit not in alone]
+    untimed = [unit for unit in args.units if unit not in alone]
     if untimed:
         print(f"not timed alone (no finished report of make synth): {' '.join(untimed)}")
 

@@ -63,7 +63,8 @@ gate-decode-build: $(TB_CASE_FILES) $(TB_DIR)/gal_model.so
 	@rm -rf $(GATE_DECODE)
 	@mkdir -p $(GATE_DECODE)
 	python3 dv/gate/gate_top.py --rtl rtl/top/gal_top.sv --netlist $(GATE_SHELL) \
-	  --testbench $(TB_SRC) $(wildcard dv/tb/*.svh) --cells $(GATE_CELLS) \
+	  --testbench $(filter-out %/gal_tb_cover.sv,$(TB_SRC)) $(wildcard dv/tb/*.svh) \
+	  --cells $(GATE_CELLS) \
 	  --replace dv/gate/gal_gate_cells.v \
 	  --units $(GATE_UNIT_NETLISTS) --out $(abspath $(GATE_DECODE))
 	$(GATE_LIMIT) $(GATE_TIME) $(VERILATOR) --cc --exe --main --timing -fno-gate -j $(TB_JOBS) \
