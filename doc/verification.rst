@@ -18,8 +18,8 @@ values come from the C model (``dv/model/``, called through DPI) and from
 py3gpp with the steps that py3gpp 0.6.0 lacks written from TS 38.212 in
 ``dv/py/``. gal_cons, gal_crc, gal_dma, gal_enc, gal_host, gal_rrec,
 gal_sort and gal_srch have testbenches of their own, and gal_tree, gal_node,
-gal_sort and gal_crc are tested together as the list engine
-(``dv/unit/engine``), step for step against the model's trace. Each decode
+gal_sort and gal_crc are tested together in gal_engine, the wrapper of one
+list engine (``dv/unit/engine``), step for step against the model's trace. Each decode
 must also end in gal_crc as it ends in the model: after its last node, on its
 flags or on the abandonment rule.
 

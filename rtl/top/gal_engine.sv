@@ -1,6 +1,8 @@
 module gal_engine
   import gal_pkg::*;
-(
+#(
+    parameter logic [8:0] NodeClassEnable = ConsClassEnable
+) (
     input logic clk,
     input logic rst_n,
 
@@ -101,7 +103,9 @@ module gal_engine
       .node_tree_busy           (node_tree_busy)
   );
 
-  gal_node u_node (
+  gal_node #(
+      .ClassEnable(NodeClassEnable)
+  ) u_node (
       .clk                 (clk),
       .rst_n               (rst_n),
       .tree_node_start     (tree_node_start),

@@ -11,8 +11,10 @@ ENGINE_CHK := dv/chk/gal_tree_chk.sv dv/chk/gal_node_chk.sv dv/chk/gal_sort_chk.
   dv/chk/gal_crc_chk.sv
 
 ENGINE_SOURCES := rtl/gal_pkg.sv -F rtl/common/common.f -F rtl/sort/sort.f -F rtl/node/node.f \
-  -F rtl/tree/tree.f -F rtl/crc/crc.f $(ENGINE_CHK) dv/unit/engine/gal_engine_tb.sv $(ENGINE_C)
+  -F rtl/tree/tree.f -F rtl/crc/crc.f rtl/top/gal_engine.sv $(ENGINE_CHK) \
+  dv/unit/engine/gal_engine_tb.sv $(ENGINE_C)
 ENGINE_DEPS := rtl/gal_pkg.sv rtl/tree/tree.f rtl/node/node.f rtl/crc/crc.f rtl/common/common.f \
+  rtl/top/gal_engine.sv \
   $(wildcard rtl/tree/*.sv rtl/node/*.sv rtl/sort/*.sv rtl/crc/*.sv rtl/common/*.sv) \
   $(wildcard dv/unit/engine/*) $(ENGINE_CHK) \
   $(wildcard dv/model/*.c dv/model/*.h dv/model/*.svh) dv/tb/tb_cxx.mk

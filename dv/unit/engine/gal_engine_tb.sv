@@ -93,8 +93,6 @@ module gal_engine_tb
   gal_survivors_t sort_eng_surv;
   logic node_crc_bits_valid;
   gal_node_bits_t node_crc_bits;
-  logic node_crc_rel_valid;
-  gal_node_rel_t node_crc_rel;
   logic tree_crc_start_valid;
   gal_engine_start_t tree_crc_start;
   logic tree_crc_end_valid;
@@ -104,118 +102,49 @@ module gal_engine_tb
   logic crc_srch_verdict_valid;
   logic srch_crc_verdict_ready;
   gal_verdict_t crc_srch_verdict;
-  logic tree_node_start;
-  gal_node_cmd_t tree_node_cmd;
-  logic tree_node_go;
-  logic tree_node_flush;
-  logic tree_node_llr_valid;
-  logic tree_node_llr_first;
-  logic tree_node_llr_last;
-  logic [ListMax-1:0][FgWidth-1:0][LlrW-1:0] tree_node_llr;
-  logic node_tree_x_valid;
-  logic [ListMax-1:0][NodeMax-1:0] node_tree_x;
-  logic node_tree_bits_valid;
-  logic node_tree_busy;
+  logic tree_srch_end_valid;
 
-  gal_tree u_tree (
+  gal_engine #(
+      .NodeClassEnable(NodeClassEnable)
+  ) u_engine (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .srch_tree_start_valid    (srch_tree_start_valid),
       .tree_srch_start_ready    (tree_srch_start_ready),
       .srch_tree_start          (srch_tree_start),
       .srch_eng_abort           (srch_eng_abort),
-      .cons_eng_ctx             (cons_eng_ctx),
-      .tree_cons_sched_rd_en    (tree_cons_sched_rd_en),
-      .tree_cons_sched_rd_buffer(tree_cons_sched_rd_buffer),
-      .tree_cons_sched_rd_addr  (tree_cons_sched_rd_addr),
-      .cons_tree_sched_rd_data  (cons_tree_sched_rd_data),
-      .cons_tree_sched_first    (cons_tree_sched_first),
+      .tree_srch_end_valid      (tree_srch_end_valid),
+      .crc_srch_verdict_valid   (crc_srch_verdict_valid),
+      .srch_crc_verdict_ready   (srch_crc_verdict_ready),
+      .crc_srch_verdict         (crc_srch_verdict),
       .tree_rrec_root_rd_en     (tree_rrec_root_rd_en),
       .tree_rrec_root_rd_buffer (tree_rrec_root_rd_buffer),
       .tree_rrec_root_rd_row_a  (tree_rrec_root_rd_row_a),
       .tree_rrec_root_rd_row_b  (tree_rrec_root_rd_row_b),
       .rrec_tree_root_rd_data_a (rrec_tree_root_rd_data_a),
       .rrec_tree_root_rd_data_b (rrec_tree_root_rd_data_b),
-      .sort_eng_surv_valid      (sort_eng_surv_valid),
-      .sort_eng_surv            (sort_eng_surv),
-      .crc_tree_room            (crc_tree_room),
-      .crc_tree_stop            (crc_tree_stop),
-      .tree_crc_start_valid     (tree_crc_start_valid),
-      .tree_crc_start           (tree_crc_start),
-      .tree_crc_end_valid       (tree_crc_end_valid),
-      .tree_crc_end_aborted     (tree_crc_end_aborted),
-      .tree_node_start          (tree_node_start),
-      .tree_node_cmd            (tree_node_cmd),
-      .tree_node_go             (tree_node_go),
-      .tree_node_flush          (tree_node_flush),
-      .tree_node_llr_valid      (tree_node_llr_valid),
-      .tree_node_llr_first      (tree_node_llr_first),
-      .tree_node_llr_last       (tree_node_llr_last),
-      .tree_node_llr            (tree_node_llr),
-      .node_tree_x_valid        (node_tree_x_valid),
-      .node_tree_x              (node_tree_x),
-      .node_tree_bits_valid     (node_tree_bits_valid),
-      .node_tree_busy           (node_tree_busy)
+      .tree_cons_sched_rd_en    (tree_cons_sched_rd_en),
+      .tree_cons_sched_rd_buffer(tree_cons_sched_rd_buffer),
+      .tree_cons_sched_rd_addr  (tree_cons_sched_rd_addr),
+      .cons_tree_sched_rd_data  (cons_tree_sched_rd_data),
+      .cons_tree_sched_first    (cons_tree_sched_first),
+      .cons_eng_ctx             (cons_eng_ctx),
+      .cons_crc_pi              (cons_crc_pi)
   );
 
-  gal_node #(
-      .ClassEnable(NodeClassEnable)
-  ) u_node (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .tree_node_start     (tree_node_start),
-      .tree_node_cmd       (tree_node_cmd),
-      .tree_node_go        (tree_node_go),
-      .tree_node_flush     (tree_node_flush),
-      .tree_node_llr_valid (tree_node_llr_valid),
-      .tree_node_llr_first (tree_node_llr_first),
-      .tree_node_llr_last  (tree_node_llr_last),
-      .tree_node_llr       (tree_node_llr),
-      .node_sort_cand_valid(node_sort_cand_valid),
-      .node_sort_cand      (node_sort_cand),
-      .sort_eng_surv_valid (sort_eng_surv_valid),
-      .sort_eng_surv       (sort_eng_surv),
-      .node_crc_bits_valid (node_crc_bits_valid),
-      .node_crc_bits       (node_crc_bits),
-      .node_crc_rel_valid  (node_crc_rel_valid),
-      .node_crc_rel        (node_crc_rel),
-      .node_tree_x_valid   (node_tree_x_valid),
-      .node_tree_x         (node_tree_x),
-      .node_tree_bits_valid(node_tree_bits_valid),
-      .node_tree_busy      (node_tree_busy)
-  );
-
-  gal_sort u_sort (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .node_sort_cand_valid(node_sort_cand_valid),
-      .node_sort_cand      (node_sort_cand),
-      .sort_eng_surv_valid (sort_eng_surv_valid),
-      .sort_eng_surv       (sort_eng_surv)
-  );
-
-  gal_crc u_crc (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .tree_crc_start_valid  (tree_crc_start_valid),
-      .tree_crc_start        (tree_crc_start),
-      .tree_crc_end_valid    (tree_crc_end_valid),
-      .tree_crc_end_aborted  (tree_crc_end_aborted),
-      .sort_eng_surv_valid   (sort_eng_surv_valid),
-      .sort_eng_surv         (sort_eng_surv),
-      .node_crc_bits_valid   (node_crc_bits_valid),
-      .node_crc_bits         (node_crc_bits),
-      .node_crc_rel_valid    (node_crc_rel_valid),
-      .node_crc_rel          (node_crc_rel),
-      .cons_eng_ctx          (cons_eng_ctx),
-      .cons_crc_pi           (cons_crc_pi),
-      .srch_eng_abort        (srch_eng_abort),
-      .crc_tree_room         (crc_tree_room),
-      .crc_tree_stop         (crc_tree_stop),
-      .crc_srch_verdict_valid(crc_srch_verdict_valid),
-      .srch_crc_verdict_ready(srch_crc_verdict_ready),
-      .crc_srch_verdict      (crc_srch_verdict)
-  );
+  // engine internals that the checks below read
+  assign node_sort_cand_valid = u_engine.node_sort_cand_valid;
+  assign node_sort_cand = u_engine.node_sort_cand;
+  assign sort_eng_surv_valid = u_engine.sort_eng_surv_valid;
+  assign sort_eng_surv = u_engine.sort_eng_surv;
+  assign node_crc_bits_valid = u_engine.node_crc_bits_valid;
+  assign node_crc_bits = u_engine.node_crc_bits;
+  assign tree_crc_start_valid = u_engine.tree_crc_start_valid;
+  assign tree_crc_start = u_engine.tree_crc_start;
+  assign tree_crc_end_valid = u_engine.tree_crc_end_valid;
+  assign tree_crc_end_aborted = u_engine.tree_crc_end_aborted;
+  assign crc_tree_room = u_engine.crc_tree_room;
+  assign crc_tree_stop = u_engine.crc_tree_stop;
 
   // gal_cons stand-in: schedule buffers and context
 
@@ -456,10 +385,12 @@ module gal_engine_tb
       crc_end_kind_q.delete();
       crc_end_tag_q.delete();
     end else begin
-      if (u_crc.u_path.path_stop) crc_end_kind = u_crc.u_path.path_stop_rule ? 2 : 1;
-      if (u_crc.u_path.op_end && u_crc.u_path.path_op_ready) begin
+      if (u_engine.u_crc.u_path.path_stop) begin
+        crc_end_kind = u_engine.u_crc.u_path.path_stop_rule ? 2 : 1;
+      end
+      if (u_engine.u_crc.u_path.op_end && u_engine.u_crc.u_path.path_op_ready) begin
         crc_end_kind_q.push_back(crc_end_kind);
-        crc_end_tag_q.push_back(int'(u_crc.u_path.ctx_tag_q));
+        crc_end_tag_q.push_back(int'(u_engine.u_crc.u_path.ctx_tag_q));
         crc_end_kind = 0;
       end
     end
@@ -510,7 +441,9 @@ module gal_engine_tb
   int stop_start_min = 1 << 30;
 
   always @(posedge clk) begin
-    if (rst_n && int'(u_crc.event_count) > queue_peak) queue_peak = int'(u_crc.event_count);
+    if (rst_n && int'(u_engine.u_crc.event_count) > queue_peak) begin
+      queue_peak = int'(u_engine.u_crc.event_count);
+    end
     if (!rst_n) begin
       stop_open = 0;
       stop_verdict_open = 0;
@@ -541,7 +474,8 @@ module gal_engine_tb
       end
     end
     // an abort that finds two f/g operations in flight
-    if (rst_n && srch_eng_abort && u_tree.u_fg.s1_valid_q && u_tree.u_fg.s2_valid_q)
+    if (rst_n && srch_eng_abort && u_engine.u_tree.u_fg.s1_valid_q &&
+        u_engine.u_tree.u_fg.s2_valid_q)
     begin
       fg_abort_hits++;
     end
@@ -610,12 +544,12 @@ module gal_engine_tb
         if (sort_eng_surv.node_last) begin
           int c;
           int t;
-          c = int'(u_node.cmd_q.node_class);
-          t = int'(u_node.cmd_q.level);
+          c = int'(u_engine.u_node.cmd_q.node_class);
+          t = int'(u_engine.u_node.cmd_q.level);
           class_cycles[c] += cycle - node_first_cand + 1;
           class_steps[c] += node_step_count;
           class_nodes[c]++;
-          if (t >= 3 && t <= 5) cell_count[c][t-3][int'(u_node.cmd_q.list_log2)]++;
+          if (t >= 3 && t <= 5) cell_count[c][t-3][int'(u_engine.u_node.cmd_q.list_log2)]++;
           node_in_loop = 0;
           node_end_seen = 1;
           node_end_cycle = cycle;
@@ -1239,7 +1173,8 @@ module gal_engine_tb
           wait_ops = 1 + int'($urandom_range(5));
           do begin
             @(posedge clk);
-            if (u_tree.u_fg.s1_valid_q && u_tree.u_fg.s2_valid_q && u_tree.exec_fg_op_valid) begin
+            if (u_engine.u_tree.u_fg.s1_valid_q && u_engine.u_tree.u_fg.s2_valid_q &&
+                u_engine.u_tree.exec_fg_op_valid) begin
               wait_ops--;
             end
           end while (wait_ops > 0 && !tree_srch_start_ready);
@@ -1380,14 +1315,14 @@ module gal_engine_tb
         $display("ENGINE bench worst %0d cycles to the verdict, target %0d", worst,
                  BenchCycleTarget);
         if (worst > BenchCycleTarget) fail("benchmark decode over the cycle target");
-        if (queue_peak >= int'(u_crc.EventDepth)) fail("crc queue filled on the benchmark code");
+        if (queue_peak >= int'(u_engine.u_crc.EventDepth)) fail("crc queue filled on the benchmark code");
       end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (10) @(posedge clk);
     $display("ENGINE %s: list-step loop %0d..%0d cycles, crc queue peak %0d of %0d", test_name,
-             loop_min, loop_max, queue_peak, u_crc.EventDepth);
+             loop_min, loop_max, queue_peak, u_engine.u_crc.EventDepth);
     if (loop_max > ListStepBudget) begin
       fail($sformatf("list-step loop of %0d cycles, budget %0d", loop_max, ListStepBudget));
     end
