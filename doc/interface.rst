@@ -13,10 +13,13 @@ completions and fatal errors.
 
 The block has one clock and one reset. Inside it, ``gal_host`` fetches and
 checks descriptors and writes completions, ``gal_dma`` is the AXI4 manager,
-the decoder engine (``gal_srch`` and the list decoder behind it) runs DECODE
-and SEARCH jobs one decode at a time, and the encoder (``gal_enc``) runs
-ENCODE jobs beside it. The decoder arithmetic is defined in the decoder
-algorithm chapter of this documentation.
+the decoder engine (``gal_srch`` and the list engines behind it) runs DECODE
+and SEARCH jobs, and the encoder (``gal_enc``) runs ENCODE jobs beside it.
+The shipped build has two identical list engines, which share one front end
+and decode two hypotheses of a search at a time. The build ``engine1`` has
+one. In this chapter an engine is the decoder or the encoder, and a list
+engine is one of the decoder's list decoders. The decoder arithmetic is
+defined in the decoder algorithm chapter of this documentation.
 
 All multi-byte fields in memory and in registers are little-endian. Bit 0 of
 a byte is its least significant bit.
@@ -179,9 +182,10 @@ effects. Fields not listed read as 0 and ignore writes.
    * - 0x004
      - BUILD
      - RO
-     - 0x0000_48A9
+     - 0x0002_48A9
      - [3:0] decoder log2 of N max (9), [7:4] encoder log2 of N max (10),
-       [11:8] L max (8), [15:12] ring count (4)
+       [11:8] L max (8), [15:12] ring count (4), [19:16] list engine count
+       (2)
    * - 0x008
      - CTRL
      - RW
@@ -283,6 +287,10 @@ Offset 0x11C + 0x20 r is unmapped.
 
 Field details
 ~~~~~~~~~~~~~
+
+BUILD
+   The fields give the sizes of the build, and the table gives the shipped
+   build. The build ``engine1`` has one list engine and reads 0x0001_48A9.
 
 CTRL.RUN
    While RUN is 0 no held job is handed to an engine. Descriptor fetch,
@@ -397,6 +405,45 @@ outstanding, and it is then offered on the port until the engine accepts
 it. Because the choice is made at that moment, a job of a higher-priority
 ring that is fetched while another job is being offered starts after the
 offered one. The decoder prepares a second job while the first decodes.
+
+Decoder jobs
+------------
+
+The decoder works in hypotheses, one decode each. A DECODE job is one
+hypothesis. A SEARCH job has a hypothesis for each payload size of each
+candidate, in candidate order and with the size in a_len first. A candidate
+entry that repeats an earlier entry, a second size equal to the first and a
+size whose A + 24 exceeds the candidate's E are not decoded.
+
+The hypotheses are handed to the list engines in hypothesis order, each to
+the list engine that has fewer hypotheses in progress. With two list
+engines two hypotheses of a search are decoded at a time, and their decodes
+can end in either order. The decoder therefore commits the verdicts of a
+job in hypothesis order, each once every earlier hypothesis has its verdict,
+and only a committed verdict can lead to a hit record. What software sees is
+the same as with one list engine:
+
+* Hit records are written in candidate order. The choice between two
+  passing sizes and the rule for nested duplicates are those of the hit
+  record below, whichever list engines decoded the two sizes or the two
+  candidates.
+* Every job gets exactly one completion, written after every decode of the
+  job has ended and every buffer the job held has been released. Its
+  hit_count is the number of hit records the job wrote.
+* Two decoder jobs complete in the order in which they were dispatched. The
+  hypotheses of a job can start on a list engine before the last decodes of
+  the job ahead of it have ended.
+* A job never writes a hit that belongs to an earlier job.
+
+A decoder job is stopped by an abort of its ring or by a bus error of the
+job, and its decodes on both list engines are then stopped. No verdict of
+the job is committed from the cycle in which the stop is taken, including
+verdicts that had already arrived and were waiting for an earlier one.
+The hit records of a stopped job are therefore a prefix, in candidate
+order, of the records it would have written had it run to its end, and no
+hit record write of the job starts after the stop. A size is never chosen
+without the verdict of the other size of its candidate, so a candidate with
+two sizes reports no hit unless both were committed before the stop.
 
 Descriptors
 -----------
@@ -632,9 +679,10 @@ Hit record
 ~~~~~~~~~~
 
 A SEARCH job writes one 32-byte record per hit into its hit buffer, in
-candidate order, record h at dst_addr + 32 h. The buffer must hold
-cand_count records. A DECODE job writes one record at dst_addr when its
-decode passes the CRC, and nothing otherwise.
+candidate order whatever the order in which its decodes end, record h at
+dst_addr + 32 h. The buffer must hold cand_count records. A DECODE job
+writes one record at dst_addr when its decode passes the CRC, and nothing
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -682,11 +730,13 @@ Every descriptor that the block consumes gets exactly one 16-byte completion
 record. Entry i of the completion ring is at CPL_BASE + 16 i, where CPL_BASE
 is formed from CPL_BASE_HI and CPL_BASE_LO, and the ring holds
 2\ :sup:`CPL_SIZE` entries. Records are written in the order in which jobs
-finish, one at a time, to the entry at CPL_TAIL. CPL_TAIL advances by one,
-modulo 2\ :sup:`CPL_SIZE`, at the clock edge after the one at which the
-record's write response is accepted without error, because the response
-passes the registered output of the AXI4 manager, and JOBS_DONE counts at
-the same edge.
+finish, one at a time, to the entry at CPL_TAIL. A decoder job that runs on
+both list engines still gets one record, written once both have finished
+with it (see `Decoder jobs`_). CPL_TAIL advances by one, modulo
+2\ :sup:`CPL_SIZE`, at the clock edge after the one at which the record's
+write response is accepted without error, because the response passes the
+registered output of the AXI4 manager, and JOBS_DONE counts at the same
+edge.
 
 The ring is full when (CPL_TAIL + 1) mod 2\ :sup:`CPL_SIZE` equals
 CPL_HEAD. A record is not written while the ring is full, and jobs that
@@ -780,9 +830,11 @@ the ring fetches nothing and dispatches nothing until the abort ends, and:
 
 * A job of ring r at an engine is stopped as soon as the engine can drop its
   state. The engine still waits for its own issued AXI4 transactions, writes
-  no further hit, and returns done with STATUS_ABORTED. A job that finished
-  before the abort reached it keeps the status it finished with, and so does
-  a job whose completion is already queued or being written.
+  no further hit, and returns done with STATUS_ABORTED. A decoder job is
+  stopped on both list engines, and its hits follow the rules for a stopped
+  job in `Decoder jobs`_. A job that finished before the abort reached it
+  keeps the status it finished with, and so does a job whose completion is
+  already queued or being written.
 * A descriptor held in the ring's holding slot completes with
   STATUS_ABORTED and its tag. A held descriptor that was found malformed or
   whose read failed keeps STATUS_BAD_DESC or STATUS_DESC_FETCH.
@@ -850,10 +902,12 @@ Error handling
 SLVERR and DECERR are treated alike. A job whose completion write fails
 still gets exactly one completion, the one that is written again.
 
-When a read of a SEARCH job gets an error response, hits of earlier
-candidates whose decodes have not reached their verdict may or may not be
-written, depending on timing. No hit of the failing candidate or of a later
-one is written, and hit_count always equals the number of records written.
+When a read of a SEARCH job gets an error response, the job stops as
+`Decoder jobs`_ describes. Which hits of earlier candidates are written
+depends on how many of their verdicts had been committed, but the records
+written are always a prefix in candidate order of those of a run without
+the error. No hit of the failing candidate or of a later one is written,
+and hit_count always equals the number of records written.
 
 AXI4 manager
 ------------
@@ -961,3 +1015,14 @@ outcome is as follows.
        arrived.
    * - A register read and a register write in one cycle
      - The read returns the value from before the write
+   * - A decoder job is stopped (abort or bus error) while the verdict of a
+       later hypothesis of the job waits for an earlier one
+     - The waiting verdict is discarded and its hit is not written. The
+       completion counts only the hit records written before the stop.
+   * - A decoder job is stopped while a buffer pair holds a hypothesis of
+       the job that is loaded and not started
+     - The hypothesis is not decoded. Its buffer pair is released, and the
+       job's completion is written once every buffer of the job is free.
+   * - Both list engines return a verdict in one cycle
+     - Both are taken. They are committed in hypothesis order, and the hit
+       records stay in candidate order.
