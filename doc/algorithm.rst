@@ -46,6 +46,12 @@ Build parameters
      - 16-bit unsigned, 16 fraction bits
    * - Largest special node
      - 32 bits
+   * - List engines (``EngineCount``)
+     - 2, and 1 in the build ``engine1``
+   * - Buffer pairs (``PairCount``)
+     - 2 per list engine, 4 in the shipped build
+   * - Hypotheses assigned and not committed
+     - at most 8 (``VerdictSlots``)
 
 A payload shorter than 12 bits is decoded as given. No zero padding is added,
 so a host that wants the DCI padding of TS 38.212 section 7.3.1 pads the
@@ -173,9 +179,11 @@ applied after every addition, the order is part of the definition.
 Root buffers
 ~~~~~~~~~~~~
 
-gal_rrec keeps two root buffers of 8 rows of 64 LLRs in flip-flops. One is
-filled while gal_tree decodes from the other. The read port returns two whole
-rows of one buffer one cycle after the read enable, in tree position order.
+gal_rrec keeps two root buffers of 8 rows of 64 LLRs in flip-flops for each
+list engine, one in each of its buffer pairs. One is filled while the list
+engine's gal_tree decodes from the other. Each list engine has a read port
+of its own, which reads only its two buffers and returns two whole rows of
+one buffer one cycle after the read enable, in tree position order.
 
 For writing, a buffer is seen as 32 segments of 16 tree positions, and every
 position belongs to one of 16 write slots. Position 16g + (j XOR s(g)) is
@@ -992,6 +1000,13 @@ In the RTL an early end takes effect some cycles after the stopping node, as
 Engine implementation
 ---------------------
 
+A list engine (``gal_engine``) is one gal_tree, gal_node, gal_sort and
+gal_crc. The shipped build has two identical list engines, which share
+gal_srch and the front end (gal_dma, gal_rrec and gal_cons). This section
+describes one list engine, and each list engine follows it on its own.
+`Hypothesis hand-off`_ gives the rules by which gal_srch shares the
+hypotheses between them.
+
 Node order
 ~~~~~~~~~~
 
@@ -1073,55 +1088,140 @@ and its output stage is free.
 Hypothesis hand-off
 ~~~~~~~~~~~~~~~~~~~
 
+Each list engine has two buffer pairs of its own. A buffer pair is one root
+LLR buffer in gal_rrec and one schedule buffer with its hypothesis context
+and interleaver table in gal_cons. Pair p belongs to list engine p / 2 as its
+buffer p mod 2. The fill, filled, build and built handshakes carry the pair
+number, while a start and a verdict name the buffer within the list engine,
+so nothing inside a list engine depends on the engine count. The next
+three paragraphs and the checks of ``gal_srch_chk`` hold for each list
+engine on its own.
+
 A decode that runs to its last node sends its end event in the cycle after
 the last node's bits leave gal_node. gal_tree takes a new start in the cycle
-after its end event. gal_srch offers the next loaded hypothesis in the cycle
-in which that end event arrives, so when the front end keeps up, the engine
-accepts the next start 1 cycle after the end event. gal_cons keeps the first
-schedule record of each buffer in a register, so the engine takes the first
-node with the start and fetches the later records from the schedule memory.
+after its end event. gal_srch offers the list engine's next loaded
+hypothesis in the cycle in which that end event arrives, so when the front
+end keeps up, the list engine accepts the next start 1 cycle after the end
+event. gal_cons keeps the first schedule record of each buffer pair in a
+register, so the list engine takes the first node with the start and
+fetches the later records from the schedule memory.
 
 gal_crc finishes the previous decode behind the new one. Its queue holds the
 previous decode's remaining events and then the new start. It copies a
 decode's context from the buffer named in that decode's start event when the
 event leaves the queue, and its verdict stage reads the interleaver table of
-the winner's own buffer. Only the stop test of the decode that the engine
-runs can raise ``crc_tree_stop``. A buffer pair is released when gal_srch
-takes its verdict, and gal_crc sends a verdict only after the decode's end
-event, so the engine and gal_crc are both done with the pair by then. With
-two pairs, at most one verdict is due while the engine decodes, and a start
-is never accepted for the pair of that verdict. An abort, a bus error or a
-reset still releases every pair of a job before its completion, because
-every started decode returns exactly one verdict.
+the winner's own buffer. Only the stop test of the decode that the list
+engine runs can raise ``crc_tree_stop``. A buffer pair is released when
+gal_srch takes its verdict, and gal_crc sends a verdict only after the
+decode's end event, so the list engine and its gal_crc are both done with
+the pair by then. With two pairs, at most one verdict of a list engine is
+due while it decodes, and a start is never accepted for the pair of that
+verdict.
 
-The engine does not read a pair's LLR buffer after it has sent the decode's
-end event, while gal_crc reads the pair's context and interleaver table up
-to the verdict. gal_srch therefore issues the gather and fill of the next
-hypothesis into a pair once that pair's end event has arrived, and holds the
-pair's build request until the verdict. At the verdict the pair passes to
-the new hypothesis without being released, and gal_srch keeps the finished
-hypothesis apart so that the verdict is matched to it. One pair at a time is
-refilled ahead of its verdict. When the verdict arrives in the cycle of the
-refill itself, the build goes out with the gather and fill.
+A list engine does not read a pair's LLR buffer after it has sent the
+decode's end event, while gal_crc reads the pair's context and interleaver
+table up to the verdict. gal_srch therefore issues the gather and fill of
+the next hypothesis into a pair once that pair's end event has arrived, and
+holds the pair's build request until the verdict. At the verdict the pair
+passes to the new hypothesis without being released, and gal_srch keeps the
+finished hypothesis apart so that the verdict is matched to it. One pair of
+a list engine at a time is refilled ahead of its verdict. When the verdict
+arrives in the cycle of the refill itself, the build goes out with the
+gather and fill.
 
-The bound checkers check these rules. ``gal_srch_chk`` checks that a start
-is accepted only while no decode runs, with at most one verdict due and
-never on the pair of that verdict, that verdicts come in start order and
-after their decode's end event, that a pair is free only when neither the
-engine nor gal_crc holds it, that every verdict releases a held pair, that a
-fill never goes to the pair of a running or offered decode, and that a build
-never goes to a pair whose verdict is due.
-``gal_tree_chk`` checks that a start reads the context of its own
-hypothesis, and ``gal_crc_chk`` that gal_crc's start and its verdict do
-too.
+The bound checkers check these rules. ``gal_srch_chk`` checks, for each
+list engine, that a start is accepted only while no decode runs, with at
+most one verdict due and never on the pair of that verdict, that verdicts
+come in start order and after their decode's end event, that a pair is free
+only when neither the list engine nor its gal_crc holds it, that every
+verdict releases a held pair of that list engine, that a fill never goes to
+the pair of a running or offered decode, and that a build never goes to a
+pair whose verdict is due. ``gal_tree_chk`` checks that a start reads the
+context of its own hypothesis, and ``gal_crc_chk`` that gal_crc's start and
+its verdict do too. The checks of the verdict store are listed in the
+Verification chapter, section Two list engines.
 
-gal_cons keeps, for each buffer, the N, K, E and rate-matching mode of the
-schedule and interleaver table that it holds. A build for the same code
-keeps them and the node count, writes the rest of the context (tag, RNTIs,
-list size and threshold) and is answered 2 cycles after it is taken, where
-a full build of the benchmark code takes 109 cycles (``make test-cons``).
-In a search of one aggregation level and one payload size every hypothesis
-after the first two keeps its buffer's schedule.
+Assignment
+   gal_srch generates, merges and checks the hypotheses of a job as with one
+   list engine, in hypothesis order, and assigns each of them a pair in that
+   order. A hypothesis goes to the list engine with fewer hypotheses
+   assigned to it that have no verdict yet, list engine 0 on a tie. Within
+   that list engine it takes the free pair whose built code (N, mode, K, E)
+   equals its own, and otherwise the lower-numbered free pair. With the pair
+   it gets its number, the next value of the 8-bit hypothesis tag, and its
+   gather, fill and build are issued. Each list engine starts its loaded
+   pairs in number order. A hypothesis is assigned only while fewer than 8
+   hypotheses are assigned and not committed. A DECODE job is
+   one hypothesis and is assigned by the same rule. gal_srch runs the
+   hypotheses of one decoder job at a time, and the first hypotheses of the
+   next job can be assigned behind the last of the job before it.
+
+Verdict store
+   ``gal_srch_store`` holds 8 entries, entry n mod 8 for number n (the low 3
+   bits of the tag). An entry takes the hypothesis record at assignment and
+   the verdict (hit flag, RNTI index, absolute metric and payload) when
+   gal_srch takes it from the list engine. The oldest number that is not
+   committed is committed as soon as its verdict is in, so verdicts are
+   committed in number order, whichever list engine returns them first.
+   Committed verdicts go to the hit logic of the one-engine build, which
+   finishes each candidate in candidate order, keeps the better of two
+   passing sizes (the lower absolute metric, ties to the first size), drops
+   nested duplicates (same start CCE, size and RNTI as a hit already
+   written) and writes hits in candidate order. The hit logic takes the
+   hypothesis from the entry and no longer looks it up by pair. A number
+   released without a decode, an aborted verdict and every verdict of a
+   stopped job leave the store without reaching the hit logic.
+
+Release
+   A pair is released, or passed to the hypothesis refilled into it, at its
+   verdict and not at its commit. A verdict that waits in the store behind
+   an older number therefore holds no pair.
+
+Stop
+   An abort of the job's ring, a bus error of the job or a reset stops the
+   job's decodes on both list engines. The commit point freezes in the cycle
+   the stop is taken. From that cycle no verdict of the job is committed,
+   and its verdicts waiting in the store or arriving later are discarded, so
+   no hit of the job is written after the stop and no size is chosen
+   without its partner. Every started decode still returns exactly one
+   verdict, which is no hit when its own stop ends it. Every pair the job
+   holds is released by tag: a running pair at its verdict, a loaded pair
+   that has not started without a start, and a pair being filled once its
+   fill and build have returned. A number released without a decode is
+   marked done in the store. Only when the job holds no pair and no number
+   in the store is its one completion written, with the count of the hits
+   written.
+
+The hand-off cannot deadlock. A number stays in the store until it is
+committed or discarded, and a decode keeps its number there until its
+verdict. Every list engine starts its hypotheses in number order, so the
+hypothesis of the oldest number in the store is in one of these states:
+
+* it has its verdict, and leaves the store once the hit logic takes it or
+  at once when it is discarded;
+* it is running, and its verdict comes without waiting for any other
+  hypothesis;
+* it is loaded, and its list engine runs no other decode, because an older
+  decode would still hold its number and a younger one cannot start before
+  it, so it starts as soon as the list engine takes a start;
+* it is being filled, and its gather, fill and build wait only for those of
+  older hypotheses and for the verdict of the older decode that last held
+  its pair.
+
+None of these waits for a younger hypothesis, so the oldest number always
+leaves the store and its entry is then free for the next assignment.
+
+gal_cons keeps, for each buffer pair, the N, K, E and rate-matching mode of
+the schedule and interleaver table that it holds. It has one schedule read
+path for each list engine, which reads the pairs of that list engine only,
+and builds one pair at a time, with the encoder's mask requests keeping
+their priority. A build for the code that its pair already holds keeps the
+schedule, the table and the node count, writes the rest of the context
+(tag, RNTIs, list size and threshold) and is answered 2 cycles after it is
+taken, where a full build of the benchmark code takes 109 cycles (``make
+test-cons``). In a search of one aggregation level and one payload size
+every hypothesis after the first one in each pair keeps its pair's
+schedule.
 
 LLR stage memories
 ~~~~~~~~~~~~~~~~~~
