@@ -268,6 +268,141 @@ edge from both sides.
        an ABORT swept over the end of a DECODE gives one completion each,
        STATUS_ABORTED or STATUS_OK with its hit
 
+Two list engines
+----------------
+
+The shipped build has two list engines, and ``make test-top`` runs at that
+build. The build ``engine1`` (``LAYOUT_BUILD=engine1``) has one list engine
+and must lint, pass the unit and top-level tests and give the figures of the
+one-engine design. None of the tests, measurements or the proof of this
+section has been run on this tree yet, so the section gives their targets
+and no measured figure.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+``gal_srch_chk`` checks the hand-off rules of the Decoder algorithm chapter
+(section Hypothesis hand-off) for each list engine on its own, on that list
+engine's start, end, abort and verdict handshakes and its two buffer pairs.
+``gal_srch_store_chk`` is bound into ``gal_srch_store`` and checks the
+verdict store:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rule
+     - Assertion
+   * - nothing lost
+     - no entry is overwritten before its number has left the store, a
+       number of a job that is not stopped leaves the store only by its
+       commit, and a job's busy flag clears only when none of its numbers is
+       left
+   * - nothing duplicated
+     - no number is committed twice, and a committed verdict is the one
+       taken for that number
+   * - commit order
+     - a number is committed only when every older number has been
+       committed or discarded
+   * - stopped job
+     - from the cycle in which a job's stop is taken, no number of that job
+       is committed
+   * - no overflow
+     - never more than 8 numbers are assigned and not committed or
+       discarded, and an assignment in a cycle with ``store_front_room``
+       set never exceeds that
+
+The checker also asserts the rules of the store's inputs: at most one
+assignment a cycle, always with the next number, at most one verdict or drop
+a cycle for each list engine, only for a number that is assigned and has no
+verdict yet, and a stop flag that stays set from the stop until its job
+retires.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+These tests are part of ``make test-top`` at the shipped build, and every
+hit record and completion is compared with the C model's as in the other
+search tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Asserts
+   * - ``engine2_hit_order``
+     - hits are written in candidate order with verdicts that return out of
+       order, with a DCI whose hit waits in the store behind a long decode on
+       the other list engine, and with a full store
+   * - ``engine2_two_sizes``
+     - the two sizes of one candidate decoded on different list engines give
+       the hit of the better size when both pass and of the passing size when
+       one does, and nested duplicates decoded out of order are dropped as
+       with one list engine
+   * - ``engine2_stop``
+     - an abort and a gather bus error with both list engines running, with a
+       later hit waiting in the store and with a pair loaded and not started,
+       give no hit record after the stop, records that are a prefix of the
+       reference in candidate order, exactly one completion with the count of
+       records written, and no stale hit in the next job
+   * - ``engine2_reset``
+     - a reset during a two-engine search leaves no read or write of the job
+       after it, and an access in the first cycle after the reset behaves as
+       in ``reset_first_access``
+   * - ``engine2_mixed_jobs``
+     - a DECODE job after a SEARCH, L changing between jobs and an ENCODE job
+       that takes gal_cons while both list engines wait for builds complete
+       exactly and in order
+
+Measurements
+~~~~~~~~~~~~
+
+The search benchmark is the 40-hypothesis search of ``search_bench`` (A =
+40, L = 8, 4 DCIs and 36 noise hypotheses at aggregation levels 4, 8 and
+16). Each measurement below fails its test when it misses its target,
+except ``search_schedule_reuse``, which sets no bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Measurement
+     - Target
+     - Make target
+   * - search benchmark at threshold 0, shipped build against ``engine1``,
+       with the same levels and memory model in both
+     - at most 60% of the cycles of ``engine1``, every DCI found with its
+       size and RNTI
+     - ``test-top-search-engines`` (``search_bench``)
+   * - front end of each hypothesis, from its assignment to its pair loaded
+       (filled and built), per level
+     - at most the beats of its gather plus 40 cycles
+     - ``test-top`` (``front_end_time``)
+   * - noise-only mean decode time at the default threshold, for each list
+       engine, from a start to the cycle in which the list engine can take
+       its next start, per level (4, 8 and 16)
+     - at most 45% of the mean full decode of the same code over both list
+       engines, with the cycles in which each list engine waits for the
+       front end reported beside it
+     - ``test-top`` (``search_noise_time``)
+   * - schedule rebuilds and schedule waits in a two-size search
+     - counted and reported
+     - ``test-top`` (``search_schedule_reuse``)
+
+The targets of one list engine also hold at two: a decode of the benchmark
+code in at most 1,300 cycles, the search benchmark in at most 36,000
+cycles, an encode in at most 600 cycles and the error-rate targets of the
+Decoder algorithm chapter.
+
+Proof
+~~~~~
+
+``make formal`` proves the rules of the table above on ``gal_srch_store``
+alone, in the task ``gal_srch_store``, with the rules of its inputs assumed.
+Each property is also a concurrent assertion in ``gal_srch_store_chk``, and
+the task passes only on its own ``DONE (PASS)`` line.
+
 Layout builds
 -------------
 
@@ -580,7 +715,8 @@ Proofs
 k-induction, its slot and selection properties on two small instances of its
 core (L = 2 with 8 candidates and L = 4 with 16), the read-buffer page and
 in-flight rules of gal_dma_rd, the ring, dispatch and completion-ring rules of
-gal_host, and the hand-shake, buffer, job and write rules of gal_srch. The
+gal_host, the hand-shake, buffer, job and write rules of gal_srch, and the
+rules of the verdict store ``gal_srch_store`` (section Two list engines). The
 gal_srch job count is proved by k-induction with helper invariants on the job
 table, and the other gal_dma_rd, gal_host and gal_srch tasks are bounded at
 the depths given there. Each property and each helper invariant is also a
