@@ -4,8 +4,10 @@ Design review
 The architecture was reviewed before design work by engineers who had only the
 requirements and the plan. Each finding below came with a concrete failing
 case, and the plan was changed before any RTL was written. A second reading of
-the plan added the findings marked SR. The last column names the test or run
-that covers the finding, or says plainly that none exists yet.
+the plan added the findings marked SR, and the findings marked E were raised
+on the plan for the second list engine. The last column names the test or
+run that covers the finding, or says plainly that none exists yet or that it
+has not been run.
 
 .. list-table::
    :header-rows: 1
@@ -212,3 +214,59 @@ that covers the finding, or says plainly that none exists yet.
        status.
      - ``make test-top`` (cpl_fatal) and ``make test-host`` (completion
        fatal).
+   * - E1
+     - Hypothesis h2 on list engine 0 is aborted while the hit of h3 from
+       list engine 1 waits in the verdict store. The no-hit verdict of the
+       stopped h2 lets h3 commit, so the hit of candidate 3 is written after
+       the abort. With a bus error where h2 and h3 are the two sizes of one
+       candidate, size 2 is written without its comparison with size 1. A
+       pair that is loaded and not started, or still being filled, returns
+       no verdict, so the job's completion never comes.
+     - high
+     - The commit point freezes in the cycle the stop is taken, and no later
+       verdict of the job is committed. Every pair the job holds, whether
+       running, loaded or part-filled, is released by tag before the store
+       is cleared and the completion written.
+     - ``make test-top`` (engine2_stop), and ``make formal``
+       (gal_srch_store) with the stopped-job rule of gal_srch_store_chk.
+       Not yet run.
+   * - E2
+     - The 60% target for a two-engine search does not follow from a front
+       end of 600 cycles per hypothesis. At 600 cycles the single front end
+       bounds the 40-hypothesis benchmark at 24,000 cycles in both builds, a
+       ratio of 100%.
+     - medium
+     - The front end of a hypothesis must take at most its gather's beats
+       plus 40 cycles from assignment to loaded, and its gather starts as
+       soon as its pair is assigned. The benchmark keeps the level mix and
+       memory model of the one-engine search_bench.
+     - ``make test-top-search-engines`` (search_bench in both builds) and
+       ``make test-top`` (front_end_time per level). Not yet run.
+   * - E3
+     - In a two-size search with pairs per list engine, h4 of code C1 lands
+       in a pair that holds C2 and h5 of C2 in one that holds C1, so most
+       hypotheses rebuild their schedule through the one gal_cons.
+     - low
+     - Within the chosen list engine a hypothesis takes the free pair whose
+       built code matches its own.
+     - ``make test-top`` (search_schedule_reuse, which counts rebuilds and
+       schedule waits). Not yet run.
+   * - E4
+     - The noise-only share measured per list engine often has no full
+       decode of the same code on that list engine, because the four DCIs of
+       two codes fall on the two list engines as timing decides.
+     - low
+     - The full-decode mean of each code is taken over both list engines,
+       which are identical.
+     - ``make test-top`` (search_noise_time at levels 4, 8 and 16). Not yet
+       run.
+   * - E5
+     - The 1.5 million cells that the second list engine adds were doubted
+       from a count of its flip-flops.
+     - none
+     - Not taken. The figure is the sum of the one-engine syntheses of
+       gal_tree, gal_node, gal_sort and gal_crc (1,539,222 cells in the
+       Synthesis chapter). The largest part is gal_tree_fg (706,637 cells),
+       where the selection of the 128 LLRs that each path reads per cycle
+       from its LLR stage memory outweighs the memories' 32,768 flip-flops.
+     - ``make synth SYNTH_TOP=<module>`` for each of the four units
