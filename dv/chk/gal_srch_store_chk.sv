@@ -21,10 +21,16 @@ module gal_srch_store_chk
 
     input logic [SrchJobSlots-1:0] store_top_job_busy,
 
-    input logic               out_valid,
-    input logic               out_stopped,
-    input logic               head_discard,
-    input logic [HypTagW-1:0] commit_tag
+    input logic                                       out_valid,
+    input logic                                       out_stopped,
+    input logic                                       head_discard,
+    input logic          [               HypTagW-1:0] commit_tag,
+    input logic          [$clog2(VerdictSlots+1)-1:0] entry_count,
+    input logic                                       room,
+    input logic          [          VerdictSlots-1:0] entry_assigned,
+    input logic          [          VerdictSlots-1:0] entry_done,
+    input logic          [          VerdictSlots-1:0] entry_skip,
+    input gal_srch_hyp_t                              entry_hyp     [VerdictSlots]
 );
 
   // numbers held by the model: eight entries and the output register
@@ -39,6 +45,7 @@ module gal_srch_store_chk
   logic [  ModelSlots-1:0] model_skip_q;
   logic [  ModelSlots-1:0] model_stop_q;
   logic                    stall_q;
+  logic [SrchJobSlots-1:0] stop_prev_q;
 
   logic [  ModelSlots-1:0] model_open;
   logic [     HypTagW-1:0] entries_used;
@@ -107,6 +114,10 @@ module gal_srch_store_chk
   end
 
   // reference queue
+  always_ff @(posedge clk) begin
+    stop_prev_q <= job_stop;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_assign_q <= '0;
@@ -144,6 +155,56 @@ module gal_srch_store_chk
       end
     end
   end
+
+  // the entries hold the numbers from the commit pointer on, as the proof needs for its
+  // induction step
+  logic                   entries_ok;
+  logic [VerdictIdxW-1:0] entry_age;
+  logic [    HypTagW-1:0] entry_tag;
+
+  always_comb begin
+    entries_ok = (count_q <= HypTagW'(VerdictSlots + 1)) &&
+        (next_assign_q == next_leave_q + count_q) &&
+        (commit_tag == next_leave_q + HypTagW'(out_valid)) &&
+        (HypTagW'(entry_count) == entries_used) &&
+        (room == (HypTagW'(entry_count) < HypTagW'(VerdictSlots)));
+    entry_age = '0;
+    entry_tag = '0;
+    for (int i = 0; i < VerdictSlots; i++) begin
+      entry_age = VerdictIdxW'(i) - VerdictIdxW'(commit_tag);
+      entry_tag = commit_tag + HypTagW'(entry_age);
+      if (entry_assigned[i] != (HypTagW'(entry_age) < HypTagW'(entry_count))) begin
+        entries_ok = 1'b0;
+      end
+      if (entry_assigned[i]) begin
+        if ((entry_hyp[i].tag != entry_tag) || (entry_hyp[i].job != model_job_q[slot(
+                entry_tag
+            )]) || (entry_done[i] != model_done_q[slot(
+                entry_tag
+            )]) || (entry_skip[i] != model_skip_q[slot(
+                entry_tag
+            )]) || (model_stop_q[slot(
+                entry_tag
+            )] && !stop_prev_q[model_job_q[slot(
+                entry_tag
+            )]])) begin
+          entries_ok = 1'b0;
+        end
+      end else if (entry_done[i]) begin
+        entries_ok = 1'b0;
+      end
+    end
+  end
+
+  entries_hold_open_numbers :
+  assert property (@(posedge clk) disable iff (!rst_n) entries_ok)
+  else $error("%m: the entries do not hold the open numbers from number %0d", commit_tag);
+
+  // the front's side
+  stop_held_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((stop_prev_q & store_top_job_busy & ~job_stop) == '0))
+  else $error("%m: stop %b released while the store holds a number of the job", job_stop);
 
   // assignments
   assign_next_number :
@@ -215,8 +276,14 @@ endmodule
 
 bind gal_srch_store gal_srch_store_chk u_gal_srch_store_chk (
     .*,
-    .out_valid   (out_valid_q),
-    .out_stopped (out_stopped),
-    .head_discard(head_discard),
-    .commit_tag  (commit_tag_q)
+    .out_valid     (out_valid_q),
+    .out_stopped   (out_stopped),
+    .head_discard  (head_discard),
+    .commit_tag    (commit_tag_q),
+    .entry_count   (count_q),
+    .room          (room_q),
+    .entry_assigned(entry_assigned_q),
+    .entry_done    (entry_done_q),
+    .entry_skip    (entry_skip_q),
+    .entry_hyp     (entry_hyp_q)
 );
