@@ -51,6 +51,8 @@ them.
 | `srch:jobs` | k-induction, 3 | smtbmc yices | a done is given only for an open job, and at most `SrchJobSlots` + 1 jobs are open, with three helper invariants: the open jobs are `job_count_q` plus a pending done, `job_count_q` stays within `SrchJobSlots` and below it while `srch_host_job_ready` is set, and the valid job slots are exactly the `job_count_q` slots from `job_head_q`, which is `job_count_q` behind `job_tail_q` |
 | `srch:writes` | BMC, 24 | abc bmc3 | no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
 | `srch:cover` | cover, 26 | smtbmc boolector | a job that completes with one hit is reached |
+| `srch_store:order` | k-induction, 4 | smtbmc yices | every assigned number leaves the verdict store once, committed or discarded, in number order, a committed number has its verdict and is not dropped, aborted or of a job whose stop was seen, a discarded number has its verdict and is dropped, aborted or of a stopped job, a number with its verdict leaves within two cycles unless the hit logic holds the output register, the room flag is set exactly while fewer than 8 entries are in use, and the busy flag of a job is set exactly while the store holds one of its numbers, with helper invariants tying each entry to the number it holds |
+| `srch_store:cover` | cover, 24 | smtbmc yices | a full store with a verdict held in the output register, a stop that discards the number about to be presented, and a commit with all 8 entries in use behind it are reached |
 
 The tasks run side by side, `FORMAL_JOBS` at a time (`JOBS` unless given),
 and `.ci/run` runs two at a time beside the test stage, or one on fewer than
@@ -88,6 +90,21 @@ user and system time of the whole run, including elaboration.
 | `sort:count_l4` | 61 s | 58 s |
 | `sort:slots_l4` | 26 s | 25 s |
 | `sort:selection_l4` | 58 s | 48 s |
+
+The verdict store of gal_srch (`gal_srch_store`) is proved at its real size
+of 8 entries with two engines (`GAL_ENGINE_COUNT=2`). The wrapper keeps its
+own queue of the open numbers, with the job, verdict, drop and stop seen for
+each one, and compares the store with it. The payload, metric and RNTI index
+of a verdict and the hypothesis fields other than the job and tag are tied to
+zero in the wrapper, because no control path reads them. Their flops then
+become constants, and the order task holds 73 assertions over about 540
+bits of state, those of the wrapper included. The front's side of the interface is assumed: each assignment
+carries the next number and comes only with room, a verdict or drop is given
+only for an assigned number that has none yet (at most one per number in a
+cycle), and a stop is held while the store holds a number of its job.
+`gal_srch_store_chk` asserts these rules in simulation, along with every
+property and helper invariant of the task. The one-engine build is checked in
+simulation only (`make test-srch-store`).
 
 The gal_srch job count is unbounded. Its helper invariants tie the open jobs
 to the job table, so the induction step closes at step 2 of 3.
