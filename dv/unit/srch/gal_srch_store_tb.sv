@@ -77,6 +77,8 @@ module gal_srch_store_tb;
   int                            long_rate;
   int                            numbers_to_assign;
 
+  string                         test_name;
+  int                            seed;
   longint                        cycle;
   int                            errors;
   int                            committed;
@@ -525,8 +527,6 @@ module gal_srch_store_tb;
     random_traffic(300);
   endtask
 
-  string test_name;
-  int    seed;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
