@@ -52,6 +52,7 @@ them.
 | `srch:writes` | BMC, 24 | abc bmc3 | no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
 | `srch:cover` | cover, 26 | smtbmc boolector | a job that completes with one hit is reached |
 | `srch_store:order` | k-induction, 4 | smtbmc yices | every assigned number leaves the verdict store once, committed or discarded, in number order, a committed number has its verdict and is not dropped, aborted or of a job whose stop was seen, a discarded number has its verdict and is dropped, aborted or of a stopped job, a number with its verdict leaves within two cycles unless the hit logic holds the output register, the room flag is set exactly while fewer than 8 entries are in use, and the busy flag of a job is set exactly while the store holds one of its numbers, with helper invariants tying each entry to the number it holds |
+| `srch_store:order_e1` | k-induction, 4 | smtbmc yices | the properties of `srch_store:order` with one engine (`GAL_ENGINE_COUNT=1`) |
 | `srch_store:cover` | cover, 24 | smtbmc yices | a full store with a verdict held in the output register, a stop that discards the number about to be presented, and a commit with all 8 entries in use behind it are reached |
 
 The tasks run side by side, `FORMAL_JOBS` at a time (`JOBS` unless given),
@@ -103,8 +104,9 @@ carries the next number and comes only with room, a verdict or drop is given
 only for an assigned number that has none yet (at most one per number in a
 cycle), and a stop is held while the store holds a number of its job.
 `gal_srch_store_chk` asserts these rules in simulation, along with every
-property and helper invariant of the task. The one-engine build is checked in
-simulation only (`make test-srch-store`).
+property and helper invariant of the task. The `order_e1` task repeats the
+proof with one engine. With `FORMAL_JOBS=2` on a loaded machine, the order
+task took 15 s of processor time, `order_e1` 9 s and the cover task 6 s.
 
 The gal_srch job count is unbounded. Its helper invariants tie the open jobs
 to the job table, so the induction step closes at step 2 of 3.
