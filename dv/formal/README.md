@@ -92,21 +92,22 @@ user and system time of the whole run, including elaboration.
 | `sort:slots_l4` | 26 s | 25 s |
 | `sort:selection_l4` | 58 s | 48 s |
 
-The verdict store of gal_srch (`gal_srch_store`) is proved at its real size
-of 8 entries with two engines (`GAL_ENGINE_COUNT=2`). The wrapper keeps its
-own queue of the open numbers, with the job, verdict, drop and stop seen for
-each one, and compares the store with it. The payload, metric and RNTI index
-of a verdict and the hypothesis fields other than the job and tag are tied to
-zero in the wrapper, because no control path reads them. Their flops then
-become constants, and the order task holds 73 assertions over about 540
-bits of state, those of the wrapper included. The front's side of the interface is assumed: each assignment
-carries the next number and comes only with room, a verdict or drop is given
-only for an assigned number that has none yet (at most one per number in a
-cycle), and a stop is held while the store holds a number of its job.
-`gal_srch_store_chk` asserts these rules in simulation, along with every
-property and helper invariant of the task. The `order_e1` task repeats the
-proof with one engine. With `FORMAL_JOBS=2` on a loaded machine, the order
-task took 15 s of processor time, `order_e1` 9 s and the cover task 6 s.
+The verdict store of gal_srch (`gal_srch_store`) is proved at its real size of
+8 entries with two engines (`GAL_ENGINE_COUNT=2`). The wrapper keeps its own
+queue of the open numbers, with the job, verdict, drop and stop seen for each
+one, and compares the store with it. The payload, metric and RNTI index of a
+verdict and the hypothesis fields other than the job and tag are tied to zero
+in the wrapper, because no control path reads them. Their flops then become
+constants, and the order task holds 73 assertions over about 540 bits of
+state, those of the wrapper included. The front's side of the interface is
+assumed: each assignment carries the next number and comes only with room, a
+verdict or drop is given only for an assigned number that has none yet (at
+most one per number in a cycle), and a stop is held while the store holds a
+number of its job. `gal_srch_store_chk` asserts these rules in simulation,
+along with every property and helper invariant of the task. The `order_e1`
+task repeats the proof with one engine. With `FORMAL_JOBS=2` on a loaded
+machine, the order task took 15 s of processor time, `order_e1` 9 s and the
+cover task 6 s.
 
 The gal_srch job count is unbounded. Its helper invariants tie the open jobs
 to the job table, so the induction step closes at step 2 of 3.
