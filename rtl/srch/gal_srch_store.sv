@@ -93,8 +93,9 @@ module gal_srch_store
   assign head_ready = entry_assigned_q[head] && entry_done_q[head];
   assign head_stopped = job_stop[entry_hyp_q[head].job];
 
-  // A stop withdraws a verdict that is waiting in the output register, so store_hit_valid can
-  // fall without a transfer. The hit logic must not take a verdict of a job in its stop cycle.
+  // A stop withdraws a verdict waiting in the output register, so store_hit_valid can fall
+  // without a transfer. job_stop reaches the valid combinationally because nothing of a stopped
+  // job may be taken from its stop cycle on.
   assign out_stopped = out_valid_q && job_stop[out_hyp_q.job];
   assign store_hit_valid = out_valid_q && !job_stop[out_hyp_q.job];
   assign out_take = store_hit_valid && hit_store_ready;
