@@ -22,14 +22,14 @@ module gal_cons
     input  logic          srch_cons_built_ready,
     output gal_buf_done_t cons_srch_built,
 
-    input  logic                            tree_cons_sched_rd_en,
-    input  logic                            tree_cons_sched_rd_buffer,
-    input  logic           [SchedAddrW-1:0] tree_cons_sched_rd_addr,
-    output gal_sched_rec_t                  cons_tree_sched_rd_data,
-    output gal_sched_rec_t [           1:0] cons_tree_sched_first,
+    input  logic           [EngineCount-1:0]                 tree_cons_sched_rd_en,
+    input  logic           [EngineCount-1:0]                 tree_cons_sched_rd_buffer,
+    input  logic           [EngineCount-1:0][SchedAddrW-1:0] tree_cons_sched_rd_addr,
+    output gal_sched_rec_t [EngineCount-1:0]                 cons_tree_sched_rd_data,
+    output gal_sched_rec_t [EngineCount-1:0][           1:0] cons_tree_sched_first,
 
-    output gal_hyp_ctx_t [1:0] cons_eng_ctx,
-    output logic [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi,
+    output gal_hyp_ctx_t [EngineCount-1:0][1:0] cons_eng_ctx,
+    output logic [EngineCount-1:0][1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi,
 
     input  logic              enc_cons_req_valid,
     output logic              cons_enc_req_ready,
@@ -52,7 +52,7 @@ module gal_cons
   logic enc_ready;
   gal_enc_cons_req_t enc_req;
 
-  // code of the schedule and interleaver table that each buffer holds
+  // code of the schedule and interleaver table that each pair holds
   typedef struct packed {
     logic [LogNW-1:0] n_log2;
     gal_rm_mode_e mode;
@@ -69,7 +69,7 @@ module gal_cons
   logic sched_done_q;
   logic built_valid_q;
   gal_build_req_t build_job_q;
-  gal_hyp_ctx_t [1:0] ctx_q;
+  gal_hyp_ctx_t [PairCount-1:0] ctx_q;
   logic owner_enc_q;
   logic build_passed_q;
 
@@ -78,8 +78,8 @@ module gal_cons
   logic build_fresh;
   logic built_take;
   code_key_t build_key;
-  code_key_t [1:0] held_key_q;
-  logic [1:0] held_valid_q;
+  code_key_t [PairCount-1:0] held_key_q;
+  logic [PairCount-1:0] held_valid_q;
   logic rank_idle;
   logic rank_start;
   logic rank_start_enc;
@@ -106,9 +106,14 @@ module gal_cons
   logic sched_done;
   logic [SchedCountW-1:0] sched_count;
   logic sched_wr_en;
-  logic [SchedAddrW:0] sched_wr_addr;
+  logic [SchedAddrW+PairIdxW-1:0] sched_wr_addr;
+  logic [PairIdxW-1:0] sched_wr_pair;
+  logic [EngineIdxW-1:0] sched_wr_engine;
   gal_sched_rec_t sched_wr_data;
-  logic [RecW-1:0] sched_rd_data;
+  logic [EngineCount-1:0] sched_engine_wr_en;
+  logic [EngineCount-1:0][RecW-1:0] sched_rd_data;
+  logic [PairCount-1:0][DciKMax-1:0][DciKW-1:0] pair_crc_pi;
+  gal_sched_rec_t [PairCount-1:0] first_rec_q;
 
   gal_cons_params u_params (
       .clk                     (clk),
@@ -153,7 +158,7 @@ module gal_cons
   assign build_take = build_valid && build_ready;
   assign built_take = built_valid_q && srch_cons_built_ready;
 
-  // a build for the code that its buffer already holds keeps the schedule, the interleaver
+  // a build for the code that its pair already holds keeps the schedule, the interleaver
   // table and the node count, and writes only the rest of the context
   assign build_key.n_log2 = build_req.ctx.n_log2;
   assign build_key.mode = build_req.ctx.mode;
@@ -285,7 +290,7 @@ module gal_cons
     cons_enc_mask.last = cons_enc_mask_valid && mask_out.last;
   end
 
-  // interleaver table and schedule of the buffer being built
+  // interleaver table and schedule of the pair being built
   gal_cons_pi u_pi (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -293,7 +298,7 @@ module gal_cons
       .start_buffer(build_req.buffer),
       .start_k     (build_req.ctx.k),
       .busy        (pi_busy),
-      .cons_crc_pi (cons_crc_pi)
+      .cons_crc_pi (pair_crc_pi)
   );
 
   gal_cons_sched #(
@@ -315,33 +320,49 @@ module gal_cons
       .node_count   (sched_count)
   );
 
-  gal_ram_1r1w #(
-      .Width(RecW),
-      .Depth(2 * SchedDepth)
-  ) u_sched_ram (
-      .clk    (clk),
-      .wr_en  (sched_wr_en),
-      .wr_addr(sched_wr_addr),
-      .wr_data(sched_wr_data),
-      .rd_en  (tree_cons_sched_rd_en),
-      .rd_addr({tree_cons_sched_rd_buffer, tree_cons_sched_rd_addr}),
-      .rd_data(sched_rd_data)
-  );
+  // one schedule memory per engine, holding its two pairs
+  assign sched_wr_pair = sched_wr_addr[SchedAddrW+:PairIdxW];
 
-  // the first record of each buffer is kept in a register, so a decode starts without a read
-  gal_sched_rec_t [1:0] first_rec_q;
+  if (EngineCount > 1) begin : g_wr_engine
+    assign sched_wr_engine = EngineIdxW'(sched_wr_pair[PairIdxW-1:1]);
+  end else begin : g_wr_engine_one
+    assign sched_wr_engine = '0;
+  end
 
+  for (genvar e = 0; e < EngineCount; e++) begin : g_engine
+    assign sched_engine_wr_en[e] = sched_wr_en && (sched_wr_engine == EngineIdxW'(e));
+
+    gal_ram_1r1w #(
+        .Width(RecW),
+        .Depth(PairsPerEngine * SchedDepth)
+    ) u_sched_ram (
+        .clk    (clk),
+        .wr_en  (sched_engine_wr_en[e]),
+        .wr_addr({sched_wr_pair[0], sched_wr_addr[SchedAddrW-1:0]}),
+        .wr_data(sched_wr_data),
+        .rd_en  (tree_cons_sched_rd_en[e]),
+        .rd_addr({tree_cons_sched_rd_buffer[e], tree_cons_sched_rd_addr[e]}),
+        .rd_data(sched_rd_data[e])
+    );
+
+    assign cons_tree_sched_rd_data[e] = gal_sched_rec_t'(sched_rd_data[e]);
+
+    for (genvar b = 0; b < PairsPerEngine; b++) begin : g_pair
+      assign cons_tree_sched_first[e][b] = first_rec_q[PairsPerEngine*e+b];
+      assign cons_eng_ctx[e][b] = ctx_q[PairsPerEngine*e+b];
+      assign cons_crc_pi[e][b] = pair_crc_pi[PairsPerEngine*e+b];
+    end
+  end
+
+  // the first record of each pair is kept in a register, so a decode starts without a read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_rec_q <= '0;
     end else if (sched_wr_en && (sched_wr_addr[SchedAddrW-1:0] == '0)) begin
-      first_rec_q[sched_wr_addr[SchedAddrW]] <= sched_wr_data;
+      first_rec_q[sched_wr_pair] <= sched_wr_data;
     end
   end
 
-  assign cons_tree_sched_rd_data = gal_sched_rec_t'(sched_rd_data);
-  assign cons_tree_sched_first = first_rec_q;
-  assign cons_eng_ctx = ctx_q;
   assign cons_srch_built_valid = built_valid_q;
   assign cons_srch_built.buffer = build_job_q.buffer;
   assign cons_srch_built.tag = build_job_q.ctx.tag;

@@ -4,12 +4,12 @@ module gal_cons_pi
     input logic clk,
     input logic rst_n,
 
-    input  logic             start_valid,
-    input  logic             start_buffer,
-    input  logic [DciKW-1:0] start_k,
-    output logic             busy,
+    input  logic                start_valid,
+    input  logic [PairIdxW-1:0] start_buffer,
+    input  logic [   DciKW-1:0] start_k,
+    output logic                busy,
 
-    output logic [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi
+    output logic [PairCount-1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi
 );
 
   localparam int unsigned Lanes = 4;
@@ -18,7 +18,7 @@ module gal_cons_pi
   localparam int unsigned ShiftW = $clog2(Lanes + 1);
   localparam int unsigned EntryW = $clog2(CrcKMax);
 
-  logic buffer_q;
+  logic [PairIdxW-1:0] buffer_q;
   logic [DciKW-1:0] drop_q;
   logic issue_q;
   logic [RowW-1:0] row_q;
@@ -29,9 +29,9 @@ module gal_cons_pi
   logic [Lanes-1:0][EntryW-1:0] value_s2;
   logic [Lanes-1:0][EntryW-1:0] kept_s3;
   logic [Lanes:1] shift_s3;
-  logic [1:0] insert_s3;
-  logic [1:0] clear_q;
-  logic [1:0][CrcKMax-1:0][EntryW-1:0] table_q;
+  logic [PairCount-1:0] insert_s3;
+  logic [PairCount-1:0] clear_q;
+  logic [PairCount-1:0][CrcKMax-1:0][EntryW-1:0] table_q;
 
   logic [Lanes-1:0][DciKW-1:0] rom_pattern;
   logic [Lanes-1:0][EntryW-1:0] kept;
@@ -49,7 +49,7 @@ module gal_cons_pi
     if (!rst_n) begin
       issue_q <= 1'b0;
       row_q <= '0;
-      buffer_q <= 1'b0;
+      buffer_q <= '0;
       drop_q <= '0;
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
@@ -101,9 +101,9 @@ module gal_cons_pi
       insert_s3 <= '0;
       shift_s3  <= '0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
-        clear_q[b]   <= start_valid && start_buffer == 1'(b);
-        insert_s3[b] <= valid_s2 && buffer_q == 1'(b) && kept_count != '0;
+      for (int b = 0; b < PairCount; b++) begin
+        clear_q[b]   <= start_valid && start_buffer == PairIdxW'(b);
+        insert_s3[b] <= valid_s2 && buffer_q == PairIdxW'(b) && kept_count != '0;
       end
       for (int sh = 1; sh <= Lanes; sh++) begin
         shift_s3[sh] <= int'(kept_count) == sh;
@@ -119,7 +119,7 @@ module gal_cons_pi
 
   // shift the table up and insert at entry 0
   always_ff @(posedge clk) begin
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < PairCount; b++) begin
       if (clear_q[b]) begin
         table_q[b] <= '0;
       end else if (insert_s3[b]) begin
@@ -138,7 +138,7 @@ module gal_cons_pi
   // zero, as a build holds no larger K
   always_comb begin
     cons_crc_pi = '0;
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < PairCount; b++) begin
       for (int i = 0; i < CrcKMax; i++) begin
         cons_crc_pi[b][i] = DciKW'(table_q[b][i]);
       end

@@ -7,20 +7,20 @@ module gal_cons_sched
     input logic clk,
     input logic rst_n,
 
-    input logic             start_valid,
-    input logic             start_buffer,
-    input logic [LogNW-1:0] start_n_log2,
+    input logic                start_valid,
+    input logic [PairIdxW-1:0] start_buffer,
+    input logic [   LogNW-1:0] start_n_log2,
 
     input logic                   info_valid,
     input logic [  InfoBeatW-1:0] info_index,
     input logic                   info_last,
     input logic [EncMaskBeat-1:0] info_word,
 
-    output logic                             sched_wr_en,
-    output logic           [   SchedAddrW:0] sched_wr_addr,
-    output gal_sched_rec_t                   sched_wr_data,
-    output logic                             done,
-    output logic           [SchedCountW-1:0] node_count
+    output logic                                     sched_wr_en,
+    output logic           [SchedAddrW+PairIdxW-1:0] sched_wr_addr,
+    output gal_sched_rec_t                           sched_wr_data,
+    output logic                                     done,
+    output logic           [        SchedCountW-1:0] node_count
 );
 
   localparam int unsigned ChunkLog2 = NodeLogMax;
@@ -45,7 +45,7 @@ module gal_cons_sched
   typedef gal_node_class_e [Chunk-1:0] level_class_t[LocalLevels];
 
   sched_state_e state_q;
-  logic buffer_q;
+  logic [PairIdxW-1:0] buffer_q;
   logic [LogNW-1:0] n_log2_q;
   logic [DecNMax-1:0] info_q;
   logic [ChunkIdxW-1:0] chunk_q;
@@ -61,7 +61,7 @@ module gal_cons_sched
   gal_node_class_e [Chunk-1:0] start_class_q;
   logic [SchedCountW-1:0] count_q;
   logic wr_en_q;
-  logic [SchedAddrW:0] wr_addr_q;
+  logic [SchedAddrW+PairIdxW-1:0] wr_addr_q;
   gal_sched_rec_t wr_data_q;
   logic done_q;
 
@@ -259,7 +259,7 @@ module gal_cons_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= SCHED_IDLE;
-      buffer_q <= 1'b0;
+      buffer_q <= '0;
       n_log2_q <= LogNW'(DecLogNMin);
       chunk_q <= '0;
       chunk_last_q <= '0;
