@@ -43,13 +43,13 @@ module gal_cons_tb;
   logic built_valid;
   logic built_ready = 1'b0;
   gal_buf_done_t built;
-  logic rd_en = 1'b0;
-  logic rd_buffer = 1'b0;
-  logic [SchedAddrW-1:0] rd_addr = '0;
-  gal_sched_rec_t rd_data;
-  gal_sched_rec_t [1:0] sched_first;
-  gal_hyp_ctx_t [1:0] eng_ctx;
-  logic [1:0][DciKMax-1:0][DciKW-1:0] crc_pi;
+  logic [EngineCount-1:0] rd_en = '0;
+  logic [EngineCount-1:0] rd_buffer = '0;
+  logic [EngineCount-1:0][SchedAddrW-1:0] rd_addr = '0;
+  gal_sched_rec_t [EngineCount-1:0] rd_data;
+  gal_sched_rec_t [EngineCount-1:0][1:0] sched_first;
+  gal_hyp_ctx_t [EngineCount-1:0][1:0] eng_ctx;
+  logic [EngineCount-1:0][1:0][DciKMax-1:0][DciKW-1:0] crc_pi;
   logic enc_req_valid = 1'b0;
   logic enc_req_ready;
   gal_enc_cons_req_t enc_req = '0;
@@ -74,11 +74,21 @@ module gal_cons_tb;
   int longest_cycles = -1;
   int enc_cycles_max = 0;
   int other_reads = 0;
-  bit builds_running = 1'b0;
+  longint both_read_cycles = 0;
+  int enc_during_builds = 0;
+  int pair_builds[PairCount];
+  int pair_order[$];
+  bit build_open = 1'b0;
+  bit reads_stop = 1'b0;
+  // a reset ends the reads of a build cut short
+  int reads_epoch = 0;
 
-  // schedule expected in each buffer, as level, index, class triples
-  int sched_expected[2][$];
-  bit sched_valid[2];
+  // schedule expected in each pair, as level, index, class triples, and the rest of what the
+  // pair holds once built
+  int sched_expected[PairCount][$];
+  bit sched_valid[PairCount];
+  gal_hyp_ctx_t ctx_expected[PairCount];
+  int pi_k[PairCount];
 
   always #5 clk = !clk;
 
@@ -88,6 +98,14 @@ module gal_cons_tb;
       $display("ERROR watchdog after %0d cycles", cycle);
       $display("TEST cons FAIL");
       $finish;
+    end
+  end
+
+  // both engines reading in one cycle, and encoder requests taken while a build is open
+  always @(posedge clk) begin
+    if (rst_n && EngineCount > 1 && rd_en == '1) both_read_cycles <= both_read_cycles + 1;
+    if (rst_n && build_open && enc_req_valid && enc_req_ready) begin
+      enc_during_builds <= enc_during_builds + 1;
     end
   end
 
@@ -303,15 +321,25 @@ module gal_cons_tb;
     code_req_valid <= 1'b0;
   endtask
 
-  task automatic read_record(input bit buffer, input int addr, output gal_sched_rec_t rec);
-    rd_en <= 1'b1;
-    rd_buffer <= buffer;
-    rd_addr <= SchedAddrW'(addr);
+  // pair p is read by engine p / 2 as its buffer p % 2
+  function automatic int pair_engine(input int pair);
+    return pair / 2;
+  endfunction
+
+  function automatic bit pair_buffer(input int pair);
+    return 1'(pair % 2);
+  endfunction
+
+  task automatic read_record(input int pair, input int addr, output gal_sched_rec_t rec);
+    int engine = pair_engine(pair);
+    rd_en[engine] <= 1'b1;
+    rd_buffer[engine] <= pair_buffer(pair);
+    rd_addr[engine] <= SchedAddrW'(addr);
     @(posedge clk);
-    rd_en   <= 1'b0;
-    rd_addr <= SchedAddrW'($urandom());
+    rd_en[engine]   <= 1'b0;
+    rd_addr[engine] <= SchedAddrW'($urandom());
     @(posedge clk);
-    rec = rd_data;
+    rec = rd_data[engine];
   endtask
 
   function automatic bit record_matches(gal_sched_rec_t rec, int level, int index, int node_class);
@@ -335,8 +363,69 @@ module gal_cons_tb;
     endcase
   endfunction
 
-  // one build against the model, reading the other buffer meanwhile
-  task automatic run_build(input bit buffer, input int a, input int e, output int build_cycles);
+  // random records of the built pairs of one engine other than skip_pair, until reads_stop
+  task automatic background_reads(input int engine, input int skip_pair);
+    int epoch = reads_epoch;
+    while (!reads_stop && reads_epoch == epoch) begin
+      int pairs[$];
+      int pair;
+      int addr;
+      gal_sched_rec_t rec;
+      for (int b = 0; b < 2; b++) begin
+        if (2 * engine + b != skip_pair && sched_valid[2*engine+b]) pairs.push_back(2 * engine + b);
+      end
+      if (pairs.size() == 0) begin
+        @(posedge clk);
+        continue;
+      end
+      pair = pairs[$urandom_range(pairs.size() - 1)];
+      addr = $urandom_range(sched_expected[pair].size() / 3 - 1);
+      read_record(pair, addr, rec);
+      checks++;
+      other_reads++;
+      if (!record_matches(
+              rec,
+              sched_expected[pair][3*addr],
+              sched_expected[pair][3*addr+1],
+              sched_expected[pair][3*addr+2]
+          )) begin
+        fail($sformatf("pair %0d record %0d changed while pair %0d was built or read", pair, addr,
+                       skip_pair));
+      end
+    end
+  endtask
+
+  // context, interleaver table and first record of every built pair but skip_pair
+  task automatic check_held_pairs(input int skip_pair);
+    for (int p = 0; p < PairCount; p++) begin
+      int engine = pair_engine(p);
+      int buffer = p % 2;
+      if (p == skip_pair || !sched_valid[p]) continue;
+      checks++;
+      if (eng_ctx[engine][buffer] != ctx_expected[p]) begin
+        fail($sformatf("pair %0d context changed during a build of pair %0d", p, skip_pair));
+      end
+      checks++;
+      for (int i = 0; i < pi_k[p]; i++) begin
+        if (int'(crc_pi[engine][buffer][i]) != pi_table[pi_k[p]][i]) begin
+          fail($sformatf("pair %0d Pi(%0d) changed during a build of pair %0d", p, i, skip_pair));
+          break;
+        end
+      end
+      checks++;
+      if (!record_matches(
+              sched_first[engine][buffer],
+              sched_expected[p][0],
+              sched_expected[p][1],
+              sched_expected[p][2]
+          )) begin
+        fail($sformatf("pair %0d first record changed during a build of pair %0d", p, skip_pair));
+      end
+    end
+  endtask
+
+  // one build against the model, reading the other pairs meanwhile
+  task automatic run_build(input int pair, input int a, input int e, output int build_cycles);
     gal_build_req_t req;
     int n_log2;
     int mode;
@@ -344,8 +433,9 @@ module gal_cons_tb;
     int records[1536];
     byte unsigned frozen[512];
     longint start_cycle;
-    bit done = 1'b0;
     int k = a + DciCrcW;
+    int engine = pair_engine(pair);
+    int buffer = pair % 2;
 
     if (gal_model_code_params(a, e, n_log2, mode) < 0) begin
       fail($sformatf("test drew an invalid code A=%0d E=%0d", a, e));
@@ -361,7 +451,7 @@ module gal_cons_tb;
     build_mode_seen[mode]++;
 
     req = '0;
-    req.buffer = buffer;
+    req.buffer = PairIdxW'(pair);
     req.ctx.tag = HypTagW'($urandom());
     req.ctx.n_log2 = LogNW'(n_log2);
     req.ctx.mode = gal_rm_mode_e'(mode);
@@ -377,9 +467,15 @@ module gal_cons_tb;
     build_req   <= req;
     do @(posedge clk); while (!build_ready);
     start_cycle = cycle;
+    build_open = 1'b1;
     build_valid <= 1'b0;
-    build_req   <= gal_build_req_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    build_req <= gal_build_req_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    pair_builds[pair]++;
+    // the pair's old schedule is gone once the build is taken
+    sched_valid[pair] = 1'b0;
 
+    // every other built pair must hold its schedule while this one is built
+    reads_stop = 1'b0;
     fork
       begin
         built_ready <= 1'b0;
@@ -389,62 +485,45 @@ module gal_cons_tb;
         built_ready <= 1'b1;
         @(posedge clk);
         built_ready <= 1'b0;
-        done = 1'b1;
+        build_open  = 1'b0;
+        reads_stop  = 1'b1;
       end
-      begin
-        // the other buffer must hold its schedule while this one is built
-        while (!done && sched_valid[!buffer]) begin
-          gal_sched_rec_t rec;
-          int addr;
-          addr = $urandom_range(sched_expected[!buffer].size() / 3 - 1);
-          read_record(!buffer, addr, rec);
-          checks++;
-          other_reads++;
-          if (!record_matches(
-                  rec,
-                  sched_expected[!buffer][3*addr],
-                  sched_expected[!buffer][3*addr+1],
-                  sched_expected[!buffer][3*addr+2]
-              )) begin
-            fail($sformatf(
-                 "buffer %0d record %0d changed during a build of the other buffer", !buffer, addr
-                 ));
-          end
-        end
-      end
+      background_reads(0, pair);
+      if (EngineCount > 1) background_reads(1, pair);
     join
 
     checks++;
-    if (built.buffer != buffer || built.tag != req.ctx.tag) begin
+    if (int'(built.buffer) != pair || built.tag != req.ctx.tag) begin
       fail($sformatf(
-           "built response buffer %0d tag %0h, expected %0d %0h",
-           built.buffer,
-           built.tag,
-           buffer,
+           "built response pair %0d tag %0h, expected %0d %0h", built.buffer, built.tag, pair,
            req.ctx.tag
            ));
     end
+    check_held_pairs(pair);
 
     // context
     checks++;
     begin
       gal_hyp_ctx_t expected_ctx = req.ctx;
       expected_ctx.node_count = SchedCountW'(count);
-      if (eng_ctx[buffer] != expected_ctx) begin
-        fail($sformatf("A=%0d E=%0d: context %p, expected %p", a, e, eng_ctx[buffer], expected_ctx
-             ));
+      if (eng_ctx[engine][buffer] != expected_ctx) begin
+        fail($sformatf("A=%0d E=%0d pair %0d: context %p, expected %p", a, e, pair,
+                       eng_ctx[engine][buffer], expected_ctx));
       end
+      ctx_expected[pair] = expected_ctx;
+      pi_k[pair] = k;
     end
 
     // interleaver table
     for (int i = 0; i < k; i++) begin
       checks++;
-      if (pi_table[k].size() != k || int'(crc_pi[buffer][i]) != pi_table[k][i]) begin
+      if (pi_table[k].size() != k || int'(crc_pi[engine][buffer][i]) != pi_table[k][i]) begin
         fail($sformatf(
-             "K=%0d Pi(%0d) = %0d, expected %0d",
+             "pair %0d K=%0d Pi(%0d) = %0d, expected %0d",
+             pair,
              k,
              i,
-             crc_pi[buffer][i],
+             crc_pi[engine][buffer][i],
              (pi_table[k].size() == k) ? pi_table[k][i] : -1
              ));
         break;
@@ -453,22 +532,38 @@ module gal_cons_tb;
 
     // first record, also kept apart for the start of a decode
     checks++;
-    if (!record_matches(sched_first[buffer], records[0], records[1], records[2])) begin
+    if (!record_matches(sched_first[engine][buffer], records[0], records[1], records[2])) begin
       fail($sformatf(
-           "A=%0d E=%0d: first record level %0d index %0d class %0d, model %0d %0d %0d",
+           "A=%0d E=%0d pair %0d: first record level %0d index %0d class %0d, model %0d %0d %0d",
            a,
            e,
-           sched_first[buffer].level,
-           sched_first[buffer].index,
-           sched_first[buffer].node_class,
+           pair,
+           sched_first[engine][buffer].level,
+           sched_first[engine][buffer].index,
+           sched_first[engine][buffer].node_class,
            records[0],
            records[1],
            records[2]
            ));
     end
 
-    // schedule records, and the frozen set they imply
-    sched_expected[buffer].delete();
+    // schedule records, and the frozen set they imply, while the other engine reads its own pairs
+    sched_expected[pair].delete();
+    reads_stop = 1'b0;
+    fork
+      if (EngineCount > 1) background_reads(1 - engine, pair);
+      begin
+        read_schedule(pair, a, e, n_log2, count, records, frozen);
+        reads_stop = 1'b1;
+      end
+    join
+    sched_valid[pair] = 1'b1;
+  endtask
+
+  // all records of a pair against the model, and the frozen set they imply
+  task automatic read_schedule(input int pair, input int a, input int e, input int n_log2,
+                               input int count, input int records[1536],
+                               input byte unsigned frozen[512]);
     begin
       bit info_seen[512];
       int covered = 0;
@@ -476,16 +571,17 @@ module gal_cons_tb;
       for (int i = 0; i < count; i++) begin
         gal_sched_rec_t rec;
         int size;
-        read_record(buffer, i, rec);
-        sched_expected[buffer].push_back(records[3*i]);
-        sched_expected[buffer].push_back(records[3*i+1]);
-        sched_expected[buffer].push_back(records[3*i+2]);
+        read_record(pair, i, rec);
+        sched_expected[pair].push_back(records[3*i]);
+        sched_expected[pair].push_back(records[3*i+1]);
+        sched_expected[pair].push_back(records[3*i+2]);
         checks++;
         if (!record_matches(rec, records[3*i], records[3*i+1], records[3*i+2])) begin
           fail($sformatf(
-               "A=%0d E=%0d record %0d: level %0d index %0d class %0d, model %0d %0d %0d",
+               "A=%0d E=%0d pair %0d record %0d: level %0d index %0d class %0d, model %0d %0d %0d",
                a,
                e,
+               pair,
                i,
                rec.level,
                rec.index,
@@ -512,8 +608,17 @@ module gal_cons_tb;
         end
       end
     end
-    sched_valid[buffer] = 1'b1;
   endtask
+
+  // pairs in a new random order every PairCount builds, alternating at one engine as a search does
+  function automatic int next_pair(input int i);
+    if (PairCount == 2) return i % 2;
+    if (pair_order.size() == 0) begin
+      for (int p = 0; p < PairCount; p++) pair_order.push_back(p);
+      pair_order.shuffle();
+    end
+    return pair_order.pop_front();
+  endfunction
 
   function automatic void draw_code(output int a, output int e);
     int k;
@@ -532,27 +637,39 @@ module gal_cons_tb;
     if (e < k) e = k;
   endfunction
 
-  // hypotheses of a search on alternating buffers, where a buffer that holds the code
-  // already keeps its schedule and table; each build is checked in full against the model
+  // hypotheses of a search spread over the pairs, where a pair that holds the code already keeps
+  // its schedule and table; each build is checked in full against the model
   task automatic test_search_builds(output int reused, output int reuse_cycles_max,
                                     output int fresh);
-    int held_a[2] = '{-1, -1};
-    int held_e[2] = '{-1, -1};
-    // runs of six hypotheses of one code, as a search of one aggregation level gives
+    int held_a[PairCount];
+    int held_e[PairCount];
+    // runs of three hypotheses per pair of one code, as a search of one aggregation level gives.
+    // a build below N = 512 takes codes of its largest N, as the others would be skipped
     int codes_a[4] = '{40, 40, 40, 57};
     int codes_e[4] = '{432, 864, 1728, 432};
+    int small_a = DecNMax / 2 - DciCrcW;
+    int run_length = 3 * PairCount;
     int build_cycles;
     reused = 0;
     fresh = 0;
     reuse_cycles_max = 0;
-    for (int i = 0; i < 24; i++) begin
-      int buffer = i % 2;
-      int a = codes_a[i/6];
-      int e = codes_e[i/6];
-      bit same = (held_a[buffer] == a) && (held_e[buffer] == e);
-      run_build(1'(buffer), a, e, build_cycles);
-      held_a[buffer] = a;
-      held_e[buffer] = e;
+    held_a = '{default: -1};
+    held_e = '{default: -1};
+    pair_order.delete();
+    if (DecNMax < 512) begin
+      codes_a = '{small_a, small_a, small_a, small_a + 4};
+      codes_e = '{DecNMax, DecNMax - 8, DecNMax + DecNMax / 8, DecNMax};
+    end
+    for (int i = 0; i < 4 * run_length; i++) begin
+      int pair = next_pair(i);
+      int a = codes_a[i/run_length];
+      int e = codes_e[i/run_length];
+      bit same = (held_a[pair] == a) && (held_e[pair] == e);
+      int skipped_before = builds_skipped;
+      run_build(pair, a, e, build_cycles);
+      if (builds_skipped != skipped_before) continue;
+      held_a[pair] = a;
+      held_e[pair] = e;
       if (same) begin
         reused++;
         if (build_cycles > reuse_cycles_max) reuse_cycles_max = build_cycles;
@@ -586,7 +703,7 @@ module gal_cons_tb;
         a = BuildModeA[i-9];
         e = BuildModeE[i-9];
       end
-      run_build(1'(i), a, e, build_cycles);
+      run_build(next_pair(i), a, e, build_cycles);
       if (i == 0) bench_cycles = build_cycles;
       if (i == 1) longest_cycles = build_cycles;
       if (build_cycles > build_cycles_max) build_cycles_max = build_cycles;
@@ -682,6 +799,10 @@ module gal_cons_tb;
 
   task automatic do_reset();
     rst_n <= 1'b0;
+    rd_en <= '0;
+    build_open = 1'b0;
+    reads_stop = 1'b1;
+    reads_epoch++;
     code_req_valid <= 1'b0;
     build_valid <= 1'b0;
     enc_req_valid <= 1'b0;
@@ -691,6 +812,7 @@ module gal_cons_tb;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     sched_valid = '{default: 1'b0};
+    pair_order.delete();
     @(posedge clk);
   endtask
 
@@ -700,6 +822,7 @@ module gal_cons_tb;
     void'($urandom(seed));
     $display("cons seed %0d class enable %03h", seed, ClassEnable);
     build_mode_seen = '{default: 0};
+    pair_builds = '{default: 0};
     sched_valid = '{default: 1'b0};
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -718,7 +841,7 @@ module gal_cons_tb;
         checks++;
         if (build_mode_seen[m] == 0) fail($sformatf("no build in mode %0d", m));
       end
-      $display("cons builds per mode %0d %0d %0d, other-buffer reads %0d", build_mode_seen[0],
+      $display("cons builds per mode %0d %0d %0d, other-pair reads %0d", build_mode_seen[0],
                build_mode_seen[1], build_mode_seen[2], other_reads);
       $display("cons build cycles: benchmark N=512 K=64 E=432 %0d, A=130 E=351 %0d, worst %0d",
                bench_cycles, longest_cycles, build_cycles_max);
@@ -786,12 +909,14 @@ module gal_cons_tb;
         test_enc(1);
         test_builds(60);
       join
-      $display("cons encoder beside builds: longest request to last beat %0d cycles",
-               enc_cycles_max);
+      $display("cons encoder beside builds: longest request to last beat %0d cycles, %0d %s",
+               enc_cycles_max, enc_during_builds, "requests taken while a build was open");
+      checks++;
+      if (enc_during_builds == 0) fail("no encoder request was taken while a build was open");
       fork
         begin
           int build_cycles;
-          run_build(1'b0, 40, 432, build_cycles);
+          run_build(PairCount - 1, 40, 432, build_cycles);
         end
         begin
           repeat ($urandom_range(60, 5)) @(posedge clk);
@@ -807,6 +932,20 @@ module gal_cons_tb;
     $display("cons skipped %0d encoder cases above N = %0d", enc_skipped, EncNMax);
     $display("cons skipped %0d code checks and %0d builds above N = %0d", params_skipped,
              builds_skipped, DecNMax);
+    for (int p = 0; p < PairCount; p++) begin
+      checks++;
+      if (pair_builds[p] == 0) fail($sformatf("no build into pair %0d", p));
+    end
+    begin
+      string counts = "";
+      foreach (pair_builds[p]) counts = {counts, $sformatf(" %0d", pair_builds[p])};
+      $display("cons builds per pair%s, cycles with both engines reading %0d", counts,
+               both_read_cycles);
+    end
+    if (EngineCount > 1) begin
+      checks++;
+      if (both_read_cycles == 0) fail("the two engines never read in the same cycle");
+    end
     $display("cons %0d checks, %0d errors", checks, errors);
     $display("TEST cons %s", (errors == 0 && checks > 0) ? "PASS" : "FAIL");
     $finish;
