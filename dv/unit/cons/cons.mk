@@ -34,7 +34,7 @@ test-cons: $(CONS_BUILD)/obj/Vgal_cons_tb $(CONS_CASES)
 	  timeout 600 $(CONS_BUILD)/$$variant/Vgal_cons_tb +seed=$$seed \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
 	  rc=$$?; \
-	  grep -E "^cons (build|encoder|skipped)" $$out | sed "s/^/$$variant seed $$seed: /"; \
+	  grep -E "^cons (build|encoder|skipped|cycles)" $$out | sed "s/^/$$variant seed $$seed: /"; \
 	  for test in cons_params cons_build cons_enc cons_mixed; do \
 	    if [ $$rc -eq 0 ] && grep -q "^TEST $$test PASS" $$out && grep -q "^TEST cons PASS" $$out \
 	      && ! grep -q -E "Assertion failed|%Error" $$out; then \

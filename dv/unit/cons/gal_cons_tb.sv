@@ -939,10 +939,10 @@ module gal_cons_tb;
     begin
       string counts = "";
       foreach (pair_builds[p]) counts = {counts, $sformatf(" %0d", pair_builds[p])};
-      $display("cons builds per pair%s, cycles with both engines reading %0d", counts,
-               both_read_cycles);
+      $display("cons builds per pair%s", counts);
     end
     if (EngineCount > 1) begin
+      $display("cons cycles with both engines reading %0d", both_read_cycles);
       checks++;
       if (both_read_cycles == 0) fail("the two engines never read in the same cycle");
     end
