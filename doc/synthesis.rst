@@ -9,7 +9,10 @@ two largest parts are the instances one level below the unit.
 ``make synth-top`` signs off the whole design from these netlists. It runs
 ``make synth`` for every unit whose netlist is missing or older than its
 sources, one unit at a time, and synthesizes gal_top's own cells (the reset
-synchronizer) with the ten units as black boxes. A unit named in
+synchronizer) with the ten units as black boxes. gal_engine is flattened into
+that netlist, so the units of list engine e are named
+``g_engine[e].u_engine.u_tree`` and so on, and the report gives each engine's
+units a row of their own. A unit named in
 ``SYNTH_KEEP`` is timed from the netlist it has, and the target stops if that
 netlist is missing. OpenSTA then reads all eleven netlists with the
 slow-corner libraries and the macro libraries, links them at gal_top and
