@@ -16,12 +16,12 @@ module gal_rrec
     output logic          rrec_dma_llr_ready,
     input  gal_llr_beat_t dma_rrec_llr,
 
-    input  logic                          tree_rrec_root_rd_en,
-    input  logic                          tree_rrec_root_rd_buffer,
-    input  logic [RootRowW-1:0]           tree_rrec_root_rd_row_a,
-    input  logic [RootRowW-1:0]           tree_rrec_root_rd_row_b,
-    output logic [ FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_a,
-    output logic [ FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_b
+    input  logic [EngineCount-1:0]                         tree_rrec_root_rd_en,
+    input  logic [EngineCount-1:0]                         tree_rrec_root_rd_buffer,
+    input  logic [EngineCount-1:0][RootRowW-1:0]           tree_rrec_root_rd_row_a,
+    input  logic [EngineCount-1:0][RootRowW-1:0]           tree_rrec_root_rd_row_b,
+    output logic [EngineCount-1:0][ FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_a,
+    output logic [EngineCount-1:0][ FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_b
 );
 
   localparam int unsigned Lanes = GatherLanes;
@@ -212,9 +212,6 @@ module gal_rrec
   logic [Lanes-1:0][SegW-1:0] slot_seg_s1;
   logic [Lanes-1:0][LlrW-1:0] slot_llr_s1;
   logic [Lanes-1:0][LlrW-1:0] slot_old_s1;
-  logic [1:0][RootRows-1:0][FgWidth-1:0][LlrW-1:0] root_q;
-  logic [FgWidth-1:0][LlrW-1:0] rd_data_a_q;
-  logic [FgWidth-1:0][LlrW-1:0] rd_data_b_q;
 
   logic fill_take;
   logic beat_take;
@@ -238,8 +235,7 @@ module gal_rrec
   logic [1:0][RootRowW-1:0] beat_rows;
   logic [BeatIdxW-1:0] beat_next;
   logic stream_rows;
-  logic [1:0][1:0][RootRowW-1:0] row_sel;
-  logic [1:0][1:0][FgWidth-1:0][LlrW-1:0] row_data;
+  logic [PairCount-1:0][1:0][FgWidth-1:0][LlrW-1:0] row_data;
   logic [1:0][FgWidth-1:0][LlrW-1:0] fill_row_data;
   logic [Lanes-1:0][FgWidth-1:0] slot_row_lane;
   logic [Lanes-1:0][LlrW-1:0] slot_old;
@@ -427,18 +423,38 @@ module gal_rrec
     end
   end
 
-  // Row reads. The tree never reads the buffer being filled, so during the stream the row selects
-  // of that buffer read the rows of the incoming beat for combining.
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      if (stream_rows && job_q.buffer == 1'(b)) begin
-        row_sel[b] = beat_rows;
+  // Root buffer of each pair. The tree never reads the pair being filled, so during the stream
+  // the row selects of that pair read the rows of the incoming beat for combining.
+  for (genvar p = 0; p < PairCount; p++) begin : g_pair
+    localparam int unsigned Engine = p / PairsPerEngine;
+
+    logic filling;
+    logic [1:0][RootRowW-1:0] row_sel;
+    logic [RootRows-1:0][FgWidth-1:0][LlrW-1:0] root_q;
+
+    assign filling = (job_q.buffer == PairIdxW'(p));
+
+    always_comb begin
+      if (stream_rows && filling) begin
+        row_sel = beat_rows;
       end else begin
-        row_sel[b][0] = tree_rrec_root_rd_row_a;
-        row_sel[b][1] = tree_rrec_root_rd_row_b;
+        row_sel[0] = tree_rrec_root_rd_row_a[Engine];
+        row_sel[1] = tree_rrec_root_rd_row_b[Engine];
       end
-      for (int r = 0; r < 2; r++) begin
-        row_data[b][r] = root_q[b][row_sel[b][r]];
+    end
+
+    assign row_data[p][0] = root_q[row_sel[0]];
+    assign row_data[p][1] = root_q[row_sel[1]];
+
+    always_ff @(posedge clk) begin
+      for (int j = 0; j < Lanes; j++) begin
+        for (int g = 0; g < Segments; g++) begin
+          int unsigned entry;
+          entry = g * Lanes + (j ^ int'(SlotSwizzle[g]));
+          if (filling && slot_seg_en[j][g]) begin
+            root_q[entry/FgWidth][entry%FgWidth] <= slot_wr_data[j];
+          end
+        end
       end
     end
   end
@@ -503,26 +519,24 @@ module gal_rrec
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < 2; b++) begin
-      for (int j = 0; j < Lanes; j++) begin
-        for (int g = 0; g < Segments; g++) begin
-          int unsigned p;
-          p = g * Lanes + (j ^ int'(SlotSwizzle[g]));
-          if (job_q.buffer == 1'(b) && slot_seg_en[j][g]) begin
-            root_q[b][p/FgWidth][p%FgWidth] <= slot_wr_data[j];
-          end
-        end
+  // Root read port of each engine. It selects between the engine's own two pairs only, to keep
+  // the wide read mux at two inputs whatever the engine count.
+  for (genvar e = 0; e < EngineCount; e++) begin : g_engine
+    logic [PairsPerEngine-1:0][1:0][FgWidth-1:0][LlrW-1:0] own_rows;
+    logic [FgWidth-1:0][LlrW-1:0] rd_data_a_q;
+    logic [FgWidth-1:0][LlrW-1:0] rd_data_b_q;
+
+    assign own_rows = row_data[PairsPerEngine*e+:PairsPerEngine];
+
+    always_ff @(posedge clk) begin
+      if (tree_rrec_root_rd_en[e]) begin
+        rd_data_a_q <= own_rows[tree_rrec_root_rd_buffer[e]][0];
+        rd_data_b_q <= own_rows[tree_rrec_root_rd_buffer[e]][1];
       end
     end
-  end
 
-  // root read port
-  always_ff @(posedge clk) begin
-    if (tree_rrec_root_rd_en) begin
-      rd_data_a_q <= row_data[tree_rrec_root_rd_buffer][0];
-      rd_data_b_q <= row_data[tree_rrec_root_rd_buffer][1];
-    end
+    assign rrec_tree_root_rd_data_a[e] = rd_data_a_q;
+    assign rrec_tree_root_rd_data_b[e] = rd_data_b_q;
   end
 
   assign rrec_srch_fill_ready = fill_ready_q;
@@ -531,7 +545,5 @@ module gal_rrec
   assign rrec_srch_filled.buffer = job_q.buffer;
   assign rrec_srch_filled.tag = job_q.tag;
   assign rrec_srch_filled.err = err_q;
-  assign rrec_tree_root_rd_data_a = rd_data_a_q;
-  assign rrec_tree_root_rd_data_b = rd_data_b_q;
 
 endmodule
