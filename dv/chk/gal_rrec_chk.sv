@@ -16,8 +16,10 @@ module gal_rrec_chk
     input logic          rrec_dma_llr_ready,
     input gal_llr_beat_t dma_rrec_llr,
 
-    input logic tree_rrec_root_rd_en,
-    input logic tree_rrec_root_rd_buffer,
+    input logic [EngineCount-1:0] tree_rrec_root_rd_en,
+    input logic [EngineCount-1:0] tree_rrec_root_rd_buffer,
+
+    input gal_fill_req_t job_q,
 
     input logic                                                    root_clear,
     input logic                                                    preset_q,
@@ -155,11 +157,28 @@ module gal_rrec_chk
   assert property (@(posedge clk) disable iff (!rst_n) rrec_srch_filled_valid |-> !wr_valid_s1)
   else $error("%m: filled response before the last root write");
 
-  // the buffer being filled is not read
-  read_not_filling :
+  // pair of the open fill
+  filled_names_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_srch_filled_valid |->
+      rrec_srch_filled.buffer == fill_q.buffer && rrec_srch_filled.tag == fill_q.tag)
+  else $error("%m: filled response names another pair or tag than its fill");
+
+  root_write_to_fill_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tree_rrec_root_rd_en |-> !(open_q && tree_rrec_root_rd_buffer == fill_q.buffer))
-  else $error("%m: root read of the buffer being filled");
+      (root_clear || preset_q || wr_valid_s1) |-> job_q.buffer == fill_q.buffer)
+  else $error("%m: root write to a pair other than the one being filled");
+
+  // no engine reads the pair being filled
+  for (genvar e = 0; e < EngineCount; e++) begin : g_engine
+    logic [PairIdxW-1:0] read_pair;
+
+    assign read_pair = PairIdxW'(PairsPerEngine * e + int'(tree_rrec_root_rd_buffer[e]));
+
+    read_not_filling :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tree_rrec_root_rd_en[e] |-> !(open_q && read_pair == fill_q.buffer))
+    else $error("%m: engine %0d reads pair %0d while it is filled", e, read_pair);
+  end
 
 endmodule
 
