@@ -102,9 +102,9 @@
         if (u_dut.crc_srch_verdict_valid[e] && u_dut.srch_crc_verdict_ready[e]) begin
           if (srch_verdict_wait[e].size() != 0 &&
               srch_hyps[srch_verdict_wait[e][0]].tag == int'(u_dut.crc_srch_verdict[e].tag)) begin
-            int h = srch_verdict_wait[e].pop_front();
-            srch_hyps[h].verdict_cycle = cycle;
-            srch_hyps[h].verdict = u_dut.crc_srch_verdict[e];
+            srch_hyps[srch_verdict_wait[e][0]].verdict_cycle = cycle;
+            srch_hyps[srch_verdict_wait[e][0]].verdict = u_dut.crc_srch_verdict[e];
+            void'(srch_verdict_wait[e].pop_front());
           end else begin
             srch_probe_errors++;
           end
