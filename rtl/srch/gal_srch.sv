@@ -56,20 +56,20 @@ module gal_srch
     output logic           srch_rrec_filled_ready,
     input  gal_fill_done_t rrec_srch_filled,
 
-    output logic              srch_tree_start_valid,
-    input  logic              tree_srch_start_ready,
-    output gal_engine_start_t srch_tree_start,
-    output logic              srch_eng_abort,
-    input  logic              tree_srch_end_valid,
-    input  logic              crc_srch_verdict_valid,
-    output logic              srch_crc_verdict_ready,
-    input  gal_verdict_t      crc_srch_verdict
+    output logic              [EngineCount-1:0] srch_tree_start_valid,
+    input  logic              [EngineCount-1:0] tree_srch_start_ready,
+    output gal_engine_start_t [EngineCount-1:0] srch_tree_start,
+    output logic              [EngineCount-1:0] srch_eng_abort,
+    input  logic              [EngineCount-1:0] tree_srch_end_valid,
+    input  logic              [EngineCount-1:0] crc_srch_verdict_valid,
+    output logic              [EngineCount-1:0] srch_crc_verdict_ready,
+    input  gal_verdict_t      [EngineCount-1:0] crc_srch_verdict
 );
 
   localparam int unsigned JobCountW = $clog2(SrchJobSlots + 1);
 
   // job table
-  gal_srch_job_t                                     job_table_q              [SrchJobSlots];
+  gal_srch_job_t                                     job_table_q                 [SrchJobSlots];
   logic            [SrchJobSlots-1:0]                job_valid_q;
   logic            [SrchJobSlots-1:0]                job_issued_q;
   logic            [SrchJobSlots-1:0]                job_aborted_q;
@@ -107,15 +107,26 @@ module gal_srch
   logic                                              hit_top_wr_err_valid;
   logic            [ SrchJobIdxW-1:0]                hit_top_wr_err_job;
   logic            [SrchJobSlots-1:0]                hit_top_job_busy;
+  logic            [SrchJobSlots-1:0]                store_top_job_busy;
 
-  // front to candidate list and hit writer
+  // front to candidate list
   logic                                              front_cand_fetch_valid;
   logic            [CandListIdxW-1:0]                front_cand_index;
   gal_cand_entry_t                                   cand_front_entry;
   logic                                              cand_front_duplicate;
-  gal_srch_hyp_t                                     front_hit_pair_hyp       [   SrchPairs];
-  logic                                              hit_front_verdict_take;
-  logic                                              hit_front_verdict_buffer;
+
+  // front to verdict store to hit writer
+  logic                                              front_store_assign_valid;
+  gal_srch_hyp_t                                     front_store_assign_hyp;
+  logic                                              store_front_room;
+  logic            [ EngineCount-1:0]                front_store_verdict_valid;
+  logic            [ EngineCount-1:0][  HypTagW-1:0] front_store_verdict_tag;
+  logic            [ EngineCount-1:0]                front_store_verdict_dropped;
+  gal_verdict_t    [ EngineCount-1:0]                front_store_verdict;
+  logic                                              store_hit_valid;
+  logic                                              hit_store_ready;
+  gal_srch_hyp_t                                     store_hit_hyp;
+  gal_verdict_t                                      store_hit_verdict;
 
   // descriptor unpack
   // the host has checked every field, so only the ones this unit uses are kept
@@ -149,7 +160,8 @@ module gal_srch
   // accept and retire
   assign job_accept = host_srch_job_valid && srch_host_job_ready;
   assign job_retire = job_valid_q[job_head_q] && job_issued_q[job_head_q] &&
-      !front_top_job_busy[job_head_q] && !hit_top_job_busy[job_head_q] &&
+      !front_top_job_busy[job_head_q] && !store_top_job_busy[job_head_q] &&
+      !hit_top_job_busy[job_head_q] &&
       (!done_valid_q || host_srch_done_ready);
   assign job_count_next = job_count_q + JobCountW'(job_accept) - JobCountW'(job_retire);
 
@@ -276,80 +288,103 @@ module gal_srch
   );
 
   gal_srch_front u_front (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .top_front_job_valid      (job_valid_q[job_issue_q] && !job_issued_q[job_issue_q]),
-      .top_front_job_index      (job_issue_q),
-      .job_table                (job_table_q),
-      .job_stop                 (job_stop),
-      .front_top_issue_done     (front_top_issue_done),
-      .front_top_bad_desc_valid (front_top_bad_desc_valid),
-      .front_top_bad_desc_job   (front_top_bad_desc_job),
-      .front_top_bus_err_valid  (front_top_bus_err_valid),
-      .front_top_bus_err_job    (front_top_bus_err_job),
-      .front_top_job_busy       (front_top_job_busy),
-      .front_cand_fetch_valid   (front_cand_fetch_valid),
-      .cand_front_list_done     (cand_top_list_done),
-      .front_cand_index         (front_cand_index),
-      .cand_front_entry         (cand_front_entry),
-      .cand_front_duplicate     (cand_front_duplicate),
-      .front_hit_pair_hyp       (front_hit_pair_hyp),
-      .hit_front_verdict_take   (hit_front_verdict_take),
-      .hit_front_verdict_buffer (hit_front_verdict_buffer),
-      .srch_cons_code_req_valid (srch_cons_code_req_valid),
-      .cons_srch_code_req_ready (cons_srch_code_req_ready),
-      .srch_cons_code_req       (srch_cons_code_req),
-      .cons_srch_code_rsp_valid (cons_srch_code_rsp_valid),
-      .srch_cons_code_rsp_ready (srch_cons_code_rsp_ready),
-      .cons_srch_code_rsp       (cons_srch_code_rsp),
-      .srch_cons_build_valid    (srch_cons_build_valid),
-      .cons_srch_build_ready    (cons_srch_build_ready),
-      .srch_cons_build          (srch_cons_build),
-      .cons_srch_built_valid    (cons_srch_built_valid),
-      .srch_cons_built_ready    (srch_cons_built_ready),
-      .cons_srch_built          (cons_srch_built),
-      .srch_rrec_fill_valid     (srch_rrec_fill_valid),
-      .rrec_srch_fill_ready     (rrec_srch_fill_ready),
-      .srch_rrec_fill           (srch_rrec_fill),
-      .rrec_srch_filled_valid   (rrec_srch_filled_valid),
-      .srch_rrec_filled_ready   (srch_rrec_filled_ready),
-      .rrec_srch_filled         (rrec_srch_filled),
-      .srch_dma_gather_req_valid(srch_dma_gather_req_valid),
-      .dma_srch_gather_req_ready(dma_srch_gather_req_ready),
-      .srch_dma_gather_req      (srch_dma_gather_req),
-      .srch_tree_start_valid    (srch_tree_start_valid),
-      .tree_srch_start_ready    (tree_srch_start_ready),
-      .srch_tree_start          (srch_tree_start),
-      .srch_eng_abort           (srch_eng_abort),
-      .tree_srch_end_valid      (tree_srch_end_valid)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .top_front_job_valid        (job_valid_q[job_issue_q] && !job_issued_q[job_issue_q]),
+      .top_front_job_index        (job_issue_q),
+      .job_table                  (job_table_q),
+      .job_stop                   (job_stop),
+      .front_top_issue_done       (front_top_issue_done),
+      .front_top_bad_desc_valid   (front_top_bad_desc_valid),
+      .front_top_bad_desc_job     (front_top_bad_desc_job),
+      .front_top_bus_err_valid    (front_top_bus_err_valid),
+      .front_top_bus_err_job      (front_top_bus_err_job),
+      .front_top_job_busy         (front_top_job_busy),
+      .front_cand_fetch_valid     (front_cand_fetch_valid),
+      .cand_front_list_done       (cand_top_list_done),
+      .front_cand_index           (front_cand_index),
+      .cand_front_entry           (cand_front_entry),
+      .cand_front_duplicate       (cand_front_duplicate),
+      .front_store_assign_valid   (front_store_assign_valid),
+      .front_store_assign_hyp     (front_store_assign_hyp),
+      .store_front_room           (store_front_room),
+      .front_store_verdict_valid  (front_store_verdict_valid),
+      .front_store_verdict_tag    (front_store_verdict_tag),
+      .front_store_verdict_dropped(front_store_verdict_dropped),
+      .front_store_verdict        (front_store_verdict),
+      .srch_cons_code_req_valid   (srch_cons_code_req_valid),
+      .cons_srch_code_req_ready   (cons_srch_code_req_ready),
+      .srch_cons_code_req         (srch_cons_code_req),
+      .cons_srch_code_rsp_valid   (cons_srch_code_rsp_valid),
+      .srch_cons_code_rsp_ready   (srch_cons_code_rsp_ready),
+      .cons_srch_code_rsp         (cons_srch_code_rsp),
+      .srch_cons_build_valid      (srch_cons_build_valid),
+      .cons_srch_build_ready      (cons_srch_build_ready),
+      .srch_cons_build            (srch_cons_build),
+      .cons_srch_built_valid      (cons_srch_built_valid),
+      .srch_cons_built_ready      (srch_cons_built_ready),
+      .cons_srch_built            (cons_srch_built),
+      .srch_rrec_fill_valid       (srch_rrec_fill_valid),
+      .rrec_srch_fill_ready       (rrec_srch_fill_ready),
+      .srch_rrec_fill             (srch_rrec_fill),
+      .rrec_srch_filled_valid     (rrec_srch_filled_valid),
+      .srch_rrec_filled_ready     (srch_rrec_filled_ready),
+      .rrec_srch_filled           (rrec_srch_filled),
+      .srch_dma_gather_req_valid  (srch_dma_gather_req_valid),
+      .dma_srch_gather_req_ready  (dma_srch_gather_req_ready),
+      .srch_dma_gather_req        (srch_dma_gather_req),
+      .srch_tree_start_valid      (srch_tree_start_valid),
+      .tree_srch_start_ready      (tree_srch_start_ready),
+      .srch_tree_start            (srch_tree_start),
+      .srch_eng_abort             (srch_eng_abort),
+      .tree_srch_end_valid        (tree_srch_end_valid),
+      .crc_srch_verdict_valid     (crc_srch_verdict_valid),
+      .srch_crc_verdict_ready     (srch_crc_verdict_ready),
+      .crc_srch_verdict           (crc_srch_verdict)
+  );
+
+  gal_srch_store u_store (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .front_store_assign_valid   (front_store_assign_valid),
+      .front_store_assign_hyp     (front_store_assign_hyp),
+      .store_front_room           (store_front_room),
+      .front_store_verdict_valid  (front_store_verdict_valid),
+      .front_store_verdict_tag    (front_store_verdict_tag),
+      .front_store_verdict_dropped(front_store_verdict_dropped),
+      .front_store_verdict        (front_store_verdict),
+      .job_stop                   (job_stop),
+      .store_hit_valid            (store_hit_valid),
+      .hit_store_ready            (hit_store_ready),
+      .store_hit_hyp              (store_hit_hyp),
+      .store_hit_verdict          (store_hit_verdict),
+      .store_top_job_busy         (store_top_job_busy)
   );
 
   gal_srch_hit u_hit (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .job_table               (job_table_q),
-      .job_stop                (job_stop),
-      .job_hit_count           (job_hit_count_q),
-      .front_hit_pair_hyp      (front_hit_pair_hyp),
-      .hit_front_verdict_take  (hit_front_verdict_take),
-      .hit_front_verdict_buffer(hit_front_verdict_buffer),
-      .hit_top_written_valid   (hit_top_written_valid),
-      .hit_top_written_job     (hit_top_written_job),
-      .hit_top_wr_err_valid    (hit_top_wr_err_valid),
-      .hit_top_wr_err_job      (hit_top_wr_err_job),
-      .hit_top_job_busy        (hit_top_job_busy),
-      .crc_srch_verdict_valid  (crc_srch_verdict_valid),
-      .srch_crc_verdict_ready  (srch_crc_verdict_ready),
-      .crc_srch_verdict        (crc_srch_verdict),
-      .srch_dma_wr_req_valid   (srch_dma_wr_req_valid),
-      .dma_srch_wr_req_ready   (dma_srch_wr_req_ready),
-      .srch_dma_wr_req         (srch_dma_wr_req),
-      .srch_dma_wr_beat_valid  (srch_dma_wr_beat_valid),
-      .dma_srch_wr_beat_ready  (dma_srch_wr_beat_ready),
-      .srch_dma_wr_beat        (srch_dma_wr_beat),
-      .dma_srch_wr_rsp_valid   (dma_srch_wr_rsp_valid),
-      .srch_dma_wr_rsp_ready   (srch_dma_wr_rsp_ready),
-      .dma_srch_wr_rsp_err     (dma_srch_wr_rsp_err)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .job_table             (job_table_q),
+      .job_stop              (job_stop),
+      .job_hit_count         (job_hit_count_q),
+      .store_hit_valid       (store_hit_valid),
+      .hit_store_ready       (hit_store_ready),
+      .store_hit_hyp         (store_hit_hyp),
+      .store_hit_verdict     (store_hit_verdict),
+      .hit_top_written_valid (hit_top_written_valid),
+      .hit_top_written_job   (hit_top_written_job),
+      .hit_top_wr_err_valid  (hit_top_wr_err_valid),
+      .hit_top_wr_err_job    (hit_top_wr_err_job),
+      .hit_top_job_busy      (hit_top_job_busy),
+      .srch_dma_wr_req_valid (srch_dma_wr_req_valid),
+      .dma_srch_wr_req_ready (dma_srch_wr_req_ready),
+      .srch_dma_wr_req       (srch_dma_wr_req),
+      .srch_dma_wr_beat_valid(srch_dma_wr_beat_valid),
+      .dma_srch_wr_beat_ready(dma_srch_wr_beat_ready),
+      .srch_dma_wr_beat      (srch_dma_wr_beat),
+      .dma_srch_wr_rsp_valid (dma_srch_wr_rsp_valid),
+      .srch_dma_wr_rsp_ready (srch_dma_wr_rsp_ready),
+      .dma_srch_wr_rsp_err   (dma_srch_wr_rsp_err)
   );
 
 endmodule

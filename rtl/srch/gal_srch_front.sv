@@ -24,9 +24,14 @@ module gal_srch_front
     // verilator lint_on UNUSEDSIGNAL
     input  logic                               cand_front_duplicate,
 
-    output gal_srch_hyp_t front_hit_pair_hyp      [SrchPairs],
-    input  logic          hit_front_verdict_take,
-    input  logic          hit_front_verdict_buffer,
+    output logic          front_store_assign_valid,
+    output gal_srch_hyp_t front_store_assign_hyp,
+    input  logic          store_front_room,
+
+    output logic         [EngineCount-1:0]              front_store_verdict_valid,
+    output logic         [EngineCount-1:0][HypTagW-1:0] front_store_verdict_tag,
+    output logic         [EngineCount-1:0]              front_store_verdict_dropped,
+    output gal_verdict_t [EngineCount-1:0]              front_store_verdict,
 
     output logic           srch_cons_code_req_valid,
     input  logic           cons_srch_code_req_ready,
@@ -57,11 +62,14 @@ module gal_srch_front
     input  logic            dma_srch_gather_req_ready,
     output gal_gather_req_t srch_dma_gather_req,
 
-    output logic              srch_tree_start_valid,
-    input  logic              tree_srch_start_ready,
-    output gal_engine_start_t srch_tree_start,
-    output logic              srch_eng_abort,
-    input  logic              tree_srch_end_valid
+    output logic              [EngineCount-1:0] srch_tree_start_valid,
+    input  logic              [EngineCount-1:0] tree_srch_start_ready,
+    output gal_engine_start_t [EngineCount-1:0] srch_tree_start,
+    output logic              [EngineCount-1:0] srch_eng_abort,
+    input  logic              [EngineCount-1:0] tree_srch_end_valid,
+    input  logic              [EngineCount-1:0] crc_srch_verdict_valid,
+    output logic              [EngineCount-1:0] srch_crc_verdict_ready,
+    input  gal_verdict_t      [EngineCount-1:0] crc_srch_verdict
 );
 
   localparam logic [DciKW-1:0] CrcLen = DciKW'(DciCrcW);
@@ -112,47 +120,75 @@ module gal_srch_front
   gal_srch_job_t                    code_job;
   // verilator lint_on UNUSEDSIGNAL
 
+  // code a pair was last built for
+  typedef struct packed {
+    logic [LogNW-1:0] n_log2;
+    gal_rm_mode_e     mode;
+    logic [DciKW-1:0] k;
+    logic [EW-1:0]    e;
+  } pair_code_t;
+
+  localparam int unsigned LoadW = 2;
+
   // pair issue stage
-  logic                             ready_full_q;
-  gal_srch_hyp_t                    ready_hyp_q;
-  gal_code_rsp_t                    ready_rsp_q;
-  logic          [    AxiAddrW-1:0] ready_gather_addr_q;
-  logic          [    AbandonW-1:0] ready_threshold_q;
+  logic                                  ready_full_q;
+  gal_srch_hyp_t                         ready_hyp_q;
+  gal_code_rsp_t                         ready_rsp_q;
+  logic           [   AxiAddrW-1:0]      ready_gather_addr_q;
+  logic           [   AbandonW-1:0]      ready_threshold_q;
   // verilator lint_off UNUSEDSIGNAL
-  gal_srch_job_t                    ready_job;
+  gal_srch_job_t                         ready_job;
   // verilator lint_on UNUSEDSIGNAL
-  logic                             ready_drop;
-  logic                             ready_issue;
-  logic                             ready_reuse;
-  logic                             reuse_held;
-  logic                             verdict_on_alloc;
-  logic                             code_to_ready;
-  logic          [     HypTagW-1:0] tag_q;
+  pair_code_t                            ready_code;
+  logic                                  ready_drop;
+  logic                                  ready_issue;
+  logic                                  ready_reuse;
+  logic                                  reuse_held;
+  logic                                  verdict_on_alloc;
+  logic                                  code_to_ready;
+  logic           [    HypTagW-1:0]      tag_q;
+
+  // assignment
+  logic           [ EngineIdxW-1:0]      alloc_engine;
+  logic           [   PairIdxW-1:0]      alloc_pair;
+  logic                                  alloc_within;
+  logic                                  alloc_found;
+  logic                                  park_go_any;
 
   // buffer pairs
-  logic          [   SrchPairs-1:0] pair_busy_q;
-  logic          [   SrchPairs-1:0] pair_filled_q;
-  logic          [   SrchPairs-1:0] pair_built_q;
-  logic          [   SrchPairs-1:0] pair_running_q;
-  logic          [   SrchPairs-1:0] pair_ended_q;
-  gal_srch_hyp_t                    pair_hyp_q          [SrchPairs];
-  logic                             held_valid_q;
-  logic                             held_buffer_q;
-  gal_srch_hyp_t                    held_hyp_q;
-  logic                             build_wait_q;
-  logic                             held_verdict;
-  logic                             alloc_ptr_q;
-  logic                             start_ptr_q;
-  logic                             run_ptr_q;
-  logic                             engine_busy_q;
-  logic                             engine_started_q;
-  logic                             engine_end;
-  logic                             start_ready;
-  logic                             start_discard;
-  logic                             start_issue;
-  logic                             filled_take;
-  logic                             built_take;
-  logic                             start_take;
+  logic           [  SrchPairs-1:0]      pair_busy_q;
+  logic           [  SrchPairs-1:0]      pair_filled_q;
+  logic           [  SrchPairs-1:0]      pair_built_q;
+  logic           [  SrchPairs-1:0]      pair_running_q;
+  logic           [  SrchPairs-1:0]      pair_ended_q;
+  gal_srch_hyp_t                         pair_hyp_q          [  SrchPairs];
+  pair_code_t                            pair_code_q         [  SrchPairs];
+  logic           [  SrchPairs-1:0]      pair_code_valid_q;
+
+  // engines
+  logic           [EngineCount-1:0]      held_valid_q;
+  logic           [EngineCount-1:0]      held_buffer_q;
+  gal_srch_hyp_t                         held_hyp_q          [EngineCount];
+  logic           [EngineCount-1:0]      park_valid_q;
+  gal_build_req_t                        park_build_q        [EngineCount];
+  logic           [EngineCount-1:0]      park_go;
+  logic           [EngineCount-1:0]      held_verdict;
+  logic           [      LoadW-1:0]      load_q              [EngineCount];
+  logic           [EngineCount-1:0][1:0] order_q;
+  logic           [EngineCount-1:0][1:0] order_count_q;
+  logic           [EngineCount-1:0]      run_buffer_q;
+  logic           [EngineCount-1:0]      engine_busy_q;
+  logic           [EngineCount-1:0]      engine_started_q;
+  logic           [EngineCount-1:0]      engine_end;
+  logic           [EngineCount-1:0]      start_buffer;
+  logic           [EngineCount-1:0]      start_ready;
+  logic           [EngineCount-1:0]      start_discard;
+  logic           [EngineCount-1:0]      start_issue;
+  logic           [EngineCount-1:0]      start_take;
+  logic           [EngineCount-1:0]      verdict_take;
+  gal_srch_hyp_t                         verdict_hyp         [EngineCount];
+  logic                                  filled_take;
+  logic                                  built_take;
 
   assign gen_job  = job_table[top_front_job_index];
   assign gen_stop = job_stop[top_front_job_index];
@@ -327,25 +363,99 @@ module gal_srch_front
     end
   end
 
+  function automatic logic [PairIdxW-1:0] pair_index(int unsigned engine, logic buffer);
+    return PairIdxW'(PairsPerEngine * engine + int'(buffer));
+  endfunction
+
+  // engine choice
+  always_comb begin
+    alloc_engine = '0;
+    for (int e = 1; e < EngineCount; e++) begin
+      if (load_q[e] < load_q[alloc_engine]) begin
+        alloc_engine = EngineIdxW'(e);
+      end
+    end
+  end
+
+  // pair choice within the engine: a free pair built for this code, a free pair, then a pair
+  // whose decode has ended before its verdict
+  assign ready_code = '{
+          n_log2: ready_rsp_q.n_log2,
+          mode: ready_rsp_q.mode,
+          k: DciKW'(ready_hyp_q.a) + CrcLen,
+          e: ready_hyp_q.e
+      };
+
+  always_comb begin
+    logic [1:0] free_pair;
+    logic [1:0] match_pair;
+    logic [1:0] reuse_pair;
+    logic [PairIdxW-1:0] p;
+    for (int b = 0; b < PairsPerEngine; b++) begin
+      p = pair_index(int'(alloc_engine), b[0]);
+      free_pair[b] = !pair_busy_q[p];
+      match_pair[b] = pair_code_valid_q[p] && (pair_code_q[p] == ready_code);
+      reuse_pair[b] = pair_busy_q[p] && pair_ended_q[p] && !held_valid_q[alloc_engine];
+    end
+    alloc_found  = 1'b1;
+    alloc_within = 1'b0;
+    ready_reuse  = 1'b0;
+    if (free_pair[0] && match_pair[0]) begin
+      alloc_within = 1'b0;
+    end else if (free_pair[1] && match_pair[1]) begin
+      alloc_within = 1'b1;
+    end else if (free_pair[0]) begin
+      alloc_within = 1'b0;
+    end else if (free_pair[1]) begin
+      alloc_within = 1'b1;
+    end else if (reuse_pair[0] && (match_pair[0] || !reuse_pair[1])) begin
+      alloc_within = 1'b0;
+      ready_reuse  = 1'b1;
+    end else if (reuse_pair[1]) begin
+      alloc_within = 1'b1;
+      ready_reuse  = 1'b1;
+    end else begin
+      alloc_found = 1'b0;
+    end
+  end
+
+  assign alloc_pair = pair_index(int'(alloc_engine), alloc_within);
+
   // pair issue
   assign ready_job = job_table[ready_hyp_q.job];
   assign ready_drop = ready_full_q && (job_stop[ready_hyp_q.job] || !ready_rsp_q.valid_code);
   // the llr buffer of a pair is free from the end event of its decode, while gal_crc holds the
   // context and interleaver table until the verdict. so a pair whose decode has ended takes the
-  // gather and fill of the next hypothesis at once, and its build waits for the verdict.
-  assign ready_reuse = pair_busy_q[alloc_ptr_q] && pair_ended_q[alloc_ptr_q] && !held_valid_q;
-  assign ready_issue = ready_full_q && !ready_drop &&
-      (!pair_busy_q[alloc_ptr_q] || ready_reuse) && !srch_dma_gather_req_valid &&
-      !srch_rrec_fill_valid && !srch_cons_build_valid && !build_wait_q;
-  assign held_verdict = hit_front_verdict_take && held_valid_q &&
-      (hit_front_verdict_buffer == held_buffer_q);
+  // gather and fill of the next hypothesis at once, and its build is parked until the verdict.
+  assign park_go_any = |park_go;
+  assign ready_issue = ready_full_q && !ready_drop && alloc_found && store_front_room &&
+      !srch_dma_gather_req_valid && !srch_rrec_fill_valid && !srch_cons_build_valid &&
+      !park_valid_q[alloc_engine] && !park_go_any;
   // a verdict in the cycle of the reuse frees the pair at once, and the build goes out with it
-  assign verdict_on_alloc = hit_front_verdict_take && (hit_front_verdict_buffer == alloc_ptr_q);
+  assign verdict_on_alloc = ready_reuse && verdict_take[alloc_engine] &&
+      (crc_srch_verdict[alloc_engine].buffer == alloc_within);
   assign reuse_held = ready_reuse && !verdict_on_alloc;
 
   assign front_top_bad_desc_valid = ready_full_q && !job_stop[ready_hyp_q.job] &&
       !ready_rsp_q.valid_code;
   assign front_top_bad_desc_job = ready_hyp_q.job;
+
+  assign front_store_assign_valid = ready_issue;
+
+  always_comb begin
+    front_store_assign_hyp     = ready_hyp_q;
+    front_store_assign_hyp.tag = tag_q;
+  end
+
+  // parked builds leave once the verdict of their pair is in, lower engine first
+  always_comb begin
+    logic taken;
+    taken = srch_cons_build_valid;
+    for (int e = 0; e < EngineCount; e++) begin
+      park_go[e] = park_valid_q[e] && (!held_valid_q[e] || held_verdict[e]) && !taken;
+      taken = taken || park_go[e];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,7 +471,10 @@ module gal_srch_front
       srch_rrec_fill            <= '0;
       srch_cons_build_valid     <= 1'b0;
       srch_cons_build           <= '0;
-      build_wait_q              <= 1'b0;
+      park_valid_q              <= '0;
+      for (int e = 0; e < EngineCount; e++) begin
+        park_build_q[e] <= '0;
+      end
     end else begin
       if (code_to_ready) begin
         ready_full_q        <= 1'b1;
@@ -384,66 +497,95 @@ module gal_srch_front
       end
 
       if (ready_issue) begin
-        tag_q                          <= tag_q + HypTagW'(1);
+        gal_build_req_t build;
+        build                = '0;
+        build.buffer         = alloc_pair;
+        build.ctx.tag        = tag_q;
+        build.ctx.n_log2     = ready_rsp_q.n_log2;
+        build.ctx.mode       = ready_rsp_q.mode;
+        build.ctx.k          = ready_code.k;
+        build.ctx.a          = ready_hyp_q.a;
+        build.ctx.e          = ready_hyp_q.e;
+        build.ctx.rnti       = ready_job.rnti;
+        build.ctx.rnti_count = ready_job.rnti_count;
+        build.ctx.list_log2  = ready_job.list_log2;
+        build.ctx.threshold  = ready_threshold_q;
+        build.ctx.node_count = '0;
 
-        srch_dma_gather_req_valid      <= 1'b1;
-        srch_dma_gather_req.addr       <= ready_gather_addr_q;
-        srch_dma_gather_req.cce_mode   <= ready_job.search;
-        srch_dma_gather_req.llr_count  <= ready_hyp_q.e;
+        tag_q                         <= tag_q + HypTagW'(1);
 
-        srch_rrec_fill_valid           <= 1'b1;
-        srch_rrec_fill.buffer          <= alloc_ptr_q;
-        srch_rrec_fill.tag             <= tag_q;
-        srch_rrec_fill.n_log2          <= ready_rsp_q.n_log2;
-        srch_rrec_fill.mode            <= ready_rsp_q.mode;
-        srch_rrec_fill.e               <= ready_hyp_q.e;
+        srch_dma_gather_req_valid     <= 1'b1;
+        srch_dma_gather_req.addr      <= ready_gather_addr_q;
+        srch_dma_gather_req.cce_mode  <= ready_job.search;
+        srch_dma_gather_req.llr_count <= ready_hyp_q.e;
 
-        srch_cons_build_valid          <= !reuse_held;
-        build_wait_q                   <= reuse_held;
-        srch_cons_build.buffer         <= alloc_ptr_q;
-        srch_cons_build.ctx.tag        <= tag_q;
-        srch_cons_build.ctx.n_log2     <= ready_rsp_q.n_log2;
-        srch_cons_build.ctx.mode       <= ready_rsp_q.mode;
-        srch_cons_build.ctx.k          <= DciKW'(ready_hyp_q.a) + CrcLen;
-        srch_cons_build.ctx.a          <= ready_hyp_q.a;
-        srch_cons_build.ctx.e          <= ready_hyp_q.e;
-        srch_cons_build.ctx.rnti       <= ready_job.rnti;
-        srch_cons_build.ctx.rnti_count <= ready_job.rnti_count;
-        srch_cons_build.ctx.list_log2  <= ready_job.list_log2;
-        srch_cons_build.ctx.threshold  <= ready_threshold_q;
-        srch_cons_build.ctx.node_count <= '0;
+        srch_rrec_fill_valid          <= 1'b1;
+        srch_rrec_fill.buffer         <= alloc_pair;
+        srch_rrec_fill.tag            <= tag_q;
+        srch_rrec_fill.n_log2         <= ready_rsp_q.n_log2;
+        srch_rrec_fill.mode           <= ready_rsp_q.mode;
+        srch_rrec_fill.e              <= ready_hyp_q.e;
+
+        if (reuse_held) begin
+          park_valid_q[alloc_engine] <= 1'b1;
+          park_build_q[alloc_engine] <= build;
+        end else begin
+          srch_cons_build_valid <= 1'b1;
+          srch_cons_build       <= build;
+        end
       end
-      if (held_verdict) begin
-        srch_cons_build_valid <= 1'b1;
-        build_wait_q          <= 1'b0;
+
+      for (int e = 0; e < EngineCount; e++) begin
+        if (park_go[e]) begin
+          park_valid_q[e]       <= 1'b0;
+          srch_cons_build_valid <= 1'b1;
+          srch_cons_build       <= park_build_q[e];
+        end
       end
     end
   end
 
-  // pair state
+  // engine events
   assign filled_take = rrec_srch_filled_valid && srch_rrec_filled_ready;
   assign built_take = cons_srch_built_valid && srch_cons_built_ready;
-  assign start_take = srch_tree_start_valid && tree_srch_start_ready;
-  assign engine_end = tree_srch_end_valid && engine_started_q;
 
   assign front_top_bus_err_valid = filled_take && rrec_srch_filled.err;
   assign front_top_bus_err_job = pair_hyp_q[rrec_srch_filled.buffer].job;
 
-  // the verdict of a refilled pair belongs to the hypothesis held back from it
   always_comb begin
-    front_hit_pair_hyp = pair_hyp_q;
-    if (held_valid_q) begin
-      front_hit_pair_hyp[held_buffer_q] = held_hyp_q;
+    for (int e = 0; e < EngineCount; e++) begin
+      logic [PairIdxW-1:0] verdict_pair;
+      logic [PairIdxW-1:0] start_pair;
+      verdict_take[e] = crc_srch_verdict_valid[e] && srch_crc_verdict_ready[e];
+      start_take[e] = srch_tree_start_valid[e] && tree_srch_start_ready[e];
+      engine_end[e] = tree_srch_end_valid[e] && engine_started_q[e];
+
+      // the verdict of a refilled pair belongs to the hypothesis held back from it
+      verdict_pair = pair_index(e, crc_srch_verdict[e].buffer);
+      held_verdict[e] = verdict_take[e] && held_valid_q[e] &&
+          (crc_srch_verdict[e].buffer == held_buffer_q[e]);
+      verdict_hyp[e] = held_verdict[e] ? held_hyp_q[e] : pair_hyp_q[verdict_pair];
+
+      // a pair whose job has stopped is released only once its fill and build are both back.
+      // its drop waits a cycle when the engine's verdict takes the store port.
+      start_buffer[e] = order_q[e][0];
+      start_pair = pair_index(e, start_buffer[e]);
+      start_ready[e] = (order_count_q[e] != '0) && pair_busy_q[start_pair] &&
+          pair_filled_q[start_pair] && pair_built_q[start_pair] && !pair_running_q[start_pair];
+      start_discard[e] = start_ready[e] && job_stop[pair_hyp_q[start_pair].job] && !verdict_take[e];
+      // the next start is offered in the cycle that the engine's end event arrives
+      start_issue[e] = start_ready[e] && !job_stop[pair_hyp_q[start_pair].job] &&
+          (!engine_busy_q[e] || engine_end[e]);
+
+      front_store_verdict_valid[e] = verdict_take[e] || start_discard[e];
+      front_store_verdict_dropped[e] = !verdict_take[e];
+      front_store_verdict_tag[e] = verdict_take[e] ? verdict_hyp[e].tag :
+          pair_hyp_q[start_pair].tag;
+      front_store_verdict[e] = crc_srch_verdict[e];
     end
   end
 
-  // a pair whose job has stopped is released only once its fill and build are both back
-  assign start_ready = pair_busy_q[start_ptr_q] && pair_filled_q[start_ptr_q] &&
-      pair_built_q[start_ptr_q] && !pair_running_q[start_ptr_q];
-  assign start_discard = start_ready && job_stop[pair_hyp_q[start_ptr_q].job];
-  // the next start is offered in the cycle that the engine's end event arrives
-  assign start_issue = start_ready && !start_discard && (!engine_busy_q || engine_end);
-
+  // pair state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_busy_q            <= '0;
@@ -451,91 +593,122 @@ module gal_srch_front
       pair_built_q           <= '0;
       pair_running_q         <= '0;
       pair_ended_q           <= '0;
-      held_valid_q           <= 1'b0;
-      held_buffer_q          <= 1'b0;
-      held_hyp_q             <= '0;
-      alloc_ptr_q            <= 1'b0;
-      start_ptr_q            <= 1'b0;
-      run_ptr_q              <= 1'b0;
-      engine_busy_q          <= 1'b0;
-      engine_started_q       <= 1'b0;
-      srch_tree_start_valid  <= 1'b0;
+      pair_code_valid_q      <= '0;
+      held_valid_q           <= '0;
+      held_buffer_q          <= '0;
+      order_q                <= '0;
+      order_count_q          <= '0;
+      run_buffer_q           <= '0;
+      engine_busy_q          <= '0;
+      engine_started_q       <= '0;
+      srch_tree_start_valid  <= '0;
       srch_tree_start        <= '0;
-      srch_eng_abort         <= 1'b0;
+      srch_eng_abort         <= '0;
+      srch_crc_verdict_ready <= '0;
       srch_rrec_filled_ready <= 1'b0;
       srch_cons_built_ready  <= 1'b0;
-      for (int b = 0; b < SrchPairs; b++) begin
-        pair_hyp_q[b] <= '0;
+      for (int p = 0; p < SrchPairs; p++) begin
+        pair_hyp_q[p]  <= '0;
+        pair_code_q[p] <= '0;
+      end
+      for (int e = 0; e < EngineCount; e++) begin
+        held_hyp_q[e] <= '0;
+        load_q[e]     <= '0;
       end
     end else begin
       srch_rrec_filled_ready <= 1'b1;
       srch_cons_built_ready  <= 1'b1;
+      srch_crc_verdict_ready <= '1;
 
       // a refilled pair stays running and ended until the verdict of its previous decode
       if (ready_issue) begin
-        pair_busy_q[alloc_ptr_q]    <= 1'b1;
-        pair_filled_q[alloc_ptr_q]  <= 1'b0;
-        pair_built_q[alloc_ptr_q]   <= 1'b0;
-        pair_running_q[alloc_ptr_q] <= reuse_held;
-        pair_hyp_q[alloc_ptr_q]     <= ready_hyp_q;
-        pair_hyp_q[alloc_ptr_q].tag <= tag_q;
-        alloc_ptr_q                 <= !alloc_ptr_q;
+        pair_busy_q[alloc_pair]       <= 1'b1;
+        pair_filled_q[alloc_pair]     <= 1'b0;
+        pair_built_q[alloc_pair]      <= 1'b0;
+        pair_running_q[alloc_pair]    <= reuse_held;
+        pair_hyp_q[alloc_pair]        <= ready_hyp_q;
+        pair_hyp_q[alloc_pair].tag    <= tag_q;
+        pair_code_q[alloc_pair]       <= ready_code;
+        pair_code_valid_q[alloc_pair] <= 1'b0;
       end
       if (ready_issue && reuse_held) begin
-        held_valid_q  <= 1'b1;
-        held_buffer_q <= alloc_ptr_q;
-        held_hyp_q    <= pair_hyp_q[alloc_ptr_q];
+        held_valid_q[alloc_engine]  <= 1'b1;
+        held_buffer_q[alloc_engine] <= alloc_within;
+        held_hyp_q[alloc_engine]    <= pair_hyp_q[alloc_pair];
       end
 
       if (filled_take) begin
         pair_filled_q[rrec_srch_filled.buffer] <= 1'b1;
       end
       if (built_take) begin
-        pair_built_q[cons_srch_built.buffer] <= 1'b1;
+        pair_built_q[cons_srch_built.buffer]      <= 1'b1;
+        pair_code_valid_q[cons_srch_built.buffer] <= 1'b1;
       end
 
-      // the engine takes the next start once its end event is out, while gal_crc still holds
-      // the pair for the verdict. the pair is released by the verdict, which gal_crc sends only
-      // after that end event
-      if (engine_end) begin
-        engine_busy_q           <= 1'b0;
-        engine_started_q        <= 1'b0;
-        pair_ended_q[run_ptr_q] <= 1'b1;
-      end
+      for (int e = 0; e < EngineCount; e++) begin
+        logic [PairIdxW-1:0] start_pair;
+        logic [PairIdxW-1:0] run_pair;
+        logic [PairIdxW-1:0] verdict_pair;
+        logic                push;
+        logic                pop;
+        start_pair   = pair_index(e, start_buffer[e]);
+        run_pair     = pair_index(e, run_buffer_q[e]);
+        verdict_pair = pair_index(e, crc_srch_verdict[e].buffer);
+        push         = ready_issue && (int'(alloc_engine) == e);
+        pop          = start_issue[e] || start_discard[e];
 
-      if (start_discard) begin
-        pair_busy_q[start_ptr_q] <= 1'b0;
-        start_ptr_q              <= !start_ptr_q;
-      end
-      if (start_issue) begin
-        pair_running_q[start_ptr_q] <= 1'b1;
-        start_ptr_q                 <= !start_ptr_q;
-        run_ptr_q                   <= start_ptr_q;
-        engine_busy_q               <= 1'b1;
-        srch_tree_start_valid       <= 1'b1;
-        srch_tree_start.buffer      <= start_ptr_q;
-        srch_tree_start.tag         <= pair_hyp_q[start_ptr_q].tag;
-        srch_tree_start.list_log2   <= job_table[pair_hyp_q[start_ptr_q].job].list_log2;
-      end
-      if (start_take) begin
-        srch_tree_start_valid <= 1'b0;
-        engine_started_q      <= 1'b1;
-      end
+        // start order of the engine
+        if (pop) begin
+          order_q[e][0] <= order_q[e][1];
+        end
+        if (push) begin
+          order_q[e][int'(order_count_q[e])-int'(pop)] <= alloc_within;
+        end
+        order_count_q[e] <= order_count_q[e] + 2'(push) - 2'(pop);
+        load_q[e] <= load_q[e] + LoadW'(push) - LoadW'(verdict_take[e]) - LoadW'(start_discard[e]);
 
-      if (hit_front_verdict_take && !held_verdict && !(ready_issue && verdict_on_alloc)) begin
-        pair_busy_q[hit_front_verdict_buffer] <= 1'b0;
-      end
-      if (hit_front_verdict_take) begin
-        pair_running_q[hit_front_verdict_buffer] <= 1'b0;
-        pair_ended_q[hit_front_verdict_buffer]   <= 1'b0;
-      end
-      if (held_verdict) begin
-        held_valid_q <= 1'b0;
-      end
+        // the engine takes the next start once its end event is out, while gal_crc still holds
+        // the pair for the verdict. the pair is released by the verdict, which gal_crc sends
+        // only after that end event
+        if (engine_end[e]) begin
+          engine_busy_q[e]       <= 1'b0;
+          engine_started_q[e]    <= 1'b0;
+          pair_ended_q[run_pair] <= 1'b1;
+        end
 
-      // the engine stops on this level and still sends its end event
-      srch_eng_abort <= (engine_started_q || start_take) && !engine_end &&
-          job_stop[pair_hyp_q[run_ptr_q].job];
+        if (start_discard[e]) begin
+          pair_busy_q[start_pair] <= 1'b0;
+        end
+        if (start_issue[e]) begin
+          pair_running_q[start_pair]   <= 1'b1;
+          run_buffer_q[e]              <= start_buffer[e];
+          engine_busy_q[e]             <= 1'b1;
+          srch_tree_start_valid[e]     <= 1'b1;
+          srch_tree_start[e].buffer    <= start_buffer[e];
+          srch_tree_start[e].tag       <= pair_hyp_q[start_pair].tag;
+          srch_tree_start[e].list_log2 <= job_table[pair_hyp_q[start_pair].job].list_log2;
+        end
+        if (start_take[e]) begin
+          srch_tree_start_valid[e] <= 1'b0;
+          engine_started_q[e]      <= 1'b1;
+        end
+
+        if (verdict_take[e] && !held_verdict[e] &&
+            !(ready_issue && verdict_on_alloc && (alloc_pair == verdict_pair))) begin
+          pair_busy_q[verdict_pair] <= 1'b0;
+        end
+        if (verdict_take[e]) begin
+          pair_running_q[verdict_pair] <= 1'b0;
+          pair_ended_q[verdict_pair]   <= 1'b0;
+        end
+        if (held_verdict[e]) begin
+          held_valid_q[e] <= 1'b0;
+        end
+
+        // the engine stops on this level and still sends its end event
+        srch_eng_abort[e] <= (engine_started_q[e] || start_take[e]) && !engine_end[e] &&
+            job_stop[pair_hyp_q[run_pair].job];
+      end
     end
   end
 
@@ -543,10 +716,14 @@ module gal_srch_front
   always_comb begin
     for (int j = 0; j < SrchJobSlots; j++) begin
       front_top_job_busy[j] = (code_full_q && (code_hyp_q.job == SrchJobIdxW'(j))) ||
-          (ready_full_q && (ready_hyp_q.job == SrchJobIdxW'(j))) ||
-          (held_valid_q && (held_hyp_q.job == SrchJobIdxW'(j)));
-      for (int b = 0; b < SrchPairs; b++) begin
-        if (pair_busy_q[b] && (pair_hyp_q[b].job == SrchJobIdxW'(j))) begin
+          (ready_full_q && (ready_hyp_q.job == SrchJobIdxW'(j)));
+      for (int e = 0; e < EngineCount; e++) begin
+        if (held_valid_q[e] && (held_hyp_q[e].job == SrchJobIdxW'(j))) begin
+          front_top_job_busy[j] = 1'b1;
+        end
+      end
+      for (int p = 0; p < SrchPairs; p++) begin
+        if (pair_busy_q[p] && (pair_hyp_q[p].job == SrchJobIdxW'(j))) begin
           front_top_job_busy[j] = 1'b1;
         end
       end

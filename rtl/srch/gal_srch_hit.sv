@@ -8,19 +8,16 @@ module gal_srch_hit
     input logic          [SrchJobSlots-1:0]                job_stop,
     input logic          [SrchJobSlots-1:0][HitCountW-1:0] job_hit_count,
 
-    input  gal_srch_hyp_t front_hit_pair_hyp      [SrchPairs],
-    output logic          hit_front_verdict_take,
-    output logic          hit_front_verdict_buffer,
+    input  logic          store_hit_valid,
+    output logic          hit_store_ready,
+    input  gal_srch_hyp_t store_hit_hyp,
+    input  gal_verdict_t  store_hit_verdict,
 
     output logic                    hit_top_written_valid,
     output logic [ SrchJobIdxW-1:0] hit_top_written_job,
     output logic                    hit_top_wr_err_valid,
     output logic [ SrchJobIdxW-1:0] hit_top_wr_err_job,
     output logic [SrchJobSlots-1:0] hit_top_job_busy,
-
-    input  logic         crc_srch_verdict_valid,
-    output logic         srch_crc_verdict_ready,
-    input  gal_verdict_t crc_srch_verdict,
 
     output logic             srch_dma_wr_req_valid,
     input  logic             dma_srch_wr_req_ready,
@@ -81,13 +78,10 @@ module gal_srch_hit
   logic          [   AxiAddrW-1:0] record_addr_q;
   logic          [   AxiAddrW-1:0] next_addr_q;
 
-  assign verdict_take = crc_srch_verdict_valid && srch_crc_verdict_ready;
+  assign verdict_take = store_hit_valid && hit_store_ready;
   assign req_take = srch_dma_wr_req_valid && dma_srch_wr_req_ready;
   assign beat_take = srch_dma_wr_beat_valid && dma_srch_wr_beat_ready;
   assign rsp_take = dma_srch_wr_rsp_valid && srch_dma_wr_rsp_ready;
-
-  assign hit_front_verdict_take = verdict_take;
-  assign hit_front_verdict_buffer = crc_srch_verdict.buffer;
 
   // record of the latched verdict
   assign verdict_job = job_table[verdict_hyp_q.job];
@@ -145,7 +139,7 @@ module gal_srch_hit
       next_addr_q            <= '0;
       beat_second_q          <= 1'b0;
       rsp_pending_q          <= 1'b0;
-      srch_crc_verdict_ready <= 1'b0;
+      hit_store_ready        <= 1'b0;
       srch_dma_wr_req_valid  <= 1'b0;
       srch_dma_wr_req        <= '0;
       srch_dma_wr_beat_valid <= 1'b0;
@@ -155,12 +149,12 @@ module gal_srch_hit
       srch_dma_wr_beat.strb <= '1;
       unique case (state_q)
         HIT_IDLE: begin
-          srch_crc_verdict_ready <= !verdict_take;
+          hit_store_ready <= !verdict_take;
           if (verdict_take) begin
             state_q       <= HIT_MERGE;
-            verdict_q     <= crc_srch_verdict;
-            verdict_hyp_q <= front_hit_pair_hyp[crc_srch_verdict.buffer];
-            job_q         <= front_hit_pair_hyp[crc_srch_verdict.buffer].job;
+            verdict_q     <= store_hit_verdict;
+            verdict_hyp_q <= store_hit_hyp;
+            job_q         <= store_hit_hyp.job;
           end else if (best_valid_q && job_stop[job_q]) begin
             best_valid_q <= 1'b0;
           end
@@ -175,8 +169,8 @@ module gal_srch_hit
           if (verdict_hyp_q.cand_last) begin
             state_q <= HIT_CHECK;
           end else begin
-            state_q                <= HIT_IDLE;
-            srch_crc_verdict_ready <= 1'b1;
+            state_q         <= HIT_IDLE;
+            hit_store_ready <= 1'b1;
           end
         end
 
@@ -198,9 +192,9 @@ module gal_srch_hit
             rsp_pending_q         <= 1'b1;
             beat_second_q         <= 1'b0;
           end else begin
-            state_q                <= HIT_IDLE;
-            best_valid_q           <= 1'b0;
-            srch_crc_verdict_ready <= 1'b1;
+            state_q         <= HIT_IDLE;
+            best_valid_q    <= 1'b0;
+            hit_store_ready <= 1'b1;
           end
         end
 
@@ -226,9 +220,9 @@ module gal_srch_hit
           end
           if (!srch_dma_wr_req_valid && !srch_dma_wr_beat_valid && beat_second_q &&
               !rsp_pending_q) begin
-            state_q                <= HIT_IDLE;
-            best_valid_q           <= 1'b0;
-            srch_crc_verdict_ready <= 1'b1;
+            state_q         <= HIT_IDLE;
+            best_valid_q    <= 1'b0;
+            hit_store_ready <= 1'b1;
           end
         end
 
