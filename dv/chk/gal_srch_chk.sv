@@ -47,103 +47,155 @@ module gal_srch_chk
     input logic           srch_rrec_filled_ready,
     input gal_fill_done_t rrec_srch_filled,
 
-    input logic              srch_tree_start_valid,
-    input logic              tree_srch_start_ready,
-    input gal_engine_start_t srch_tree_start,
-    input logic              srch_eng_abort,
-    input logic              tree_srch_end_valid,
-    input logic              crc_srch_verdict_valid,
-    input logic              srch_crc_verdict_ready,
-    input gal_verdict_t      crc_srch_verdict,
+    input logic              [EngineCount-1:0] srch_tree_start_valid,
+    input logic              [EngineCount-1:0] tree_srch_start_ready,
+    input gal_engine_start_t [EngineCount-1:0] srch_tree_start,
+    input logic              [EngineCount-1:0] srch_eng_abort,
+    input logic              [EngineCount-1:0] tree_srch_end_valid,
+    input logic              [EngineCount-1:0] crc_srch_verdict_valid,
+    input logic              [EngineCount-1:0] srch_crc_verdict_ready,
+    input gal_verdict_t      [EngineCount-1:0] crc_srch_verdict,
 
-    input logic [SrchJobSlots-1:0] job_valid,
-    input logic [SrchJobSlots-1:0] job_aborted,
-    input logic [ SrchJobIdxW-1:0] job_tail,
-    input logic [ SrchJobIdxW-1:0] job_head,
-    input logic [   JobCountW-1:0] job_count,
-    input logic [   SrchPairs-1:0] pair_busy,
-    input logic                    code_full,
-    input logic                    ready_full,
-    input logic [ SrchJobIdxW-1:0] hit_job,
-    input logic [ SrchJobIdxW-1:0] pair_job   [SrchPairs]
+    input logic                                         front_store_assign_valid,
+    input gal_srch_hyp_t                                front_store_assign_hyp,
+    input logic                                         store_front_room,
+    input logic          [EngineCount-1:0]              front_store_verdict_valid,
+    input logic          [EngineCount-1:0][HypTagW-1:0] front_store_verdict_tag,
+    input logic                                         store_hit_valid,
+    input logic                                         hit_store_ready,
+    input gal_srch_hyp_t                                store_hit_hyp,
+
+    input logic          [SrchJobSlots-1:0] job_valid,
+    input logic          [SrchJobSlots-1:0] job_aborted,
+    input logic          [ SrchJobIdxW-1:0] job_tail,
+    input logic          [ SrchJobIdxW-1:0] job_head,
+    input logic          [   JobCountW-1:0] job_count,
+    input logic          [   SrchPairs-1:0] pair_busy,
+    input logic                             code_full,
+    input logic                             ready_full,
+    input logic          [SrchJobSlots-1:0] store_job_busy,
+    input logic          [ SrchJobIdxW-1:0] hit_job,
+    input gal_srch_hyp_t                    pair_hyp      [  SrchPairs],
+    input logic          [ EngineCount-1:0] held_valid,
+    input gal_srch_hyp_t                    held_hyp      [EngineCount]
 );
 
   localparam int unsigned OrderDepth = SrchJobSlots + 2;
+  localparam int unsigned DueDepth = PairsPerEngine + 1;
+  localparam int unsigned TagCount = 1 << HypTagW;
+  localparam int unsigned TagHalf = TagCount / 2;
+
+  typedef struct packed {
+    gal_engine_start_t      start;
+    logic [SrchJobIdxW-1:0] job;
+  } due_t;
 
   logic              [  SrchPairs-1:0] engine_hold_q;
-  logic                                engine_running_q;
-  gal_engine_start_t                   engine_start_q;
-  gal_engine_start_t                   verdict_due_q    [ SrchPairs];
-  int unsigned                         verdict_count_q;
+  logic              [EngineCount-1:0] engine_running_q;
+  gal_engine_start_t                   engine_start_q   [EngineCount];
+  logic              [SrchJobIdxW-1:0] engine_job_q     [EngineCount];
+  due_t                                verdict_due_q    [EngineCount] [DueDepth];
+  int unsigned                         verdict_count_q  [EngineCount];
+  logic              [EngineCount-1:0] started_once_q;
+  logic              [    HypTagW-1:0] last_start_tag_q [EngineCount];
+  logic              [ EngineIdxW-1:0] tag_engine_q     [   TagCount];
+  logic              [   TagCount-1:0] tag_open_q;
   logic              [  SrchPairs-1:0] fill_out_q;
   logic              [  SrchPairs-1:0] build_out_q;
-  logic              [    HypTagW-1:0] fill_tag_q       [ SrchPairs];
-  logic              [    HypTagW-1:0] build_tag_q      [ SrchPairs];
-  logic              [   RingIdxW-1:0] order_ring_q     [OrderDepth];
-  logic              [SrchJobIdxW-1:0] order_slot_q     [OrderDepth];
+  logic              [    HypTagW-1:0] fill_tag_q       [  SrchPairs];
+  logic              [    HypTagW-1:0] build_tag_q      [  SrchPairs];
+  logic              [   RingIdxW-1:0] order_ring_q     [ OrderDepth];
+  logic              [SrchJobIdxW-1:0] order_slot_q     [ OrderDepth];
   int unsigned                         order_count_q;
   logic                                write_out_q;
   logic              [SrchJobIdxW-1:0] write_job_q;
   logic                                job_take;
   logic                                done_take;
-  logic                                start_take;
-  logic                                verdict_take;
+  logic              [EngineCount-1:0] start_take;
+  logic              [EngineCount-1:0] verdict_take;
   logic                                wr_req_take;
   logic                                wr_rsp_take;
   logic                                wr_req_new;
   logic                                wr_req_held_q;
   logic                                done_new;
   logic                                done_held_q;
-  logic                                start_new;
-  logic                                start_held_q;
+  logic              [EngineCount-1:0] start_new;
+  logic              [EngineCount-1:0] start_held_q;
   logic                                gather_new;
   logic                                gather_held_q;
   int                                  beats_owed_q;
 
-  assign job_take     = host_srch_job_valid && srch_host_job_ready;
-  assign done_take    = srch_host_done_valid && host_srch_done_ready;
-  assign start_take   = srch_tree_start_valid && tree_srch_start_ready;
-  assign verdict_take = crc_srch_verdict_valid && srch_crc_verdict_ready;
-  assign wr_req_take  = srch_dma_wr_req_valid && dma_srch_wr_req_ready;
-  assign wr_rsp_take  = dma_srch_wr_rsp_valid && srch_dma_wr_rsp_ready;
+  function automatic int unsigned pair_of(int unsigned engine, logic buffer);
+    return PairsPerEngine * engine + int'(buffer);
+  endfunction
+
+  assign job_take    = host_srch_job_valid && srch_host_job_ready;
+  assign done_take   = srch_host_done_valid && host_srch_done_ready;
+  assign start_take  = srch_tree_start_valid & tree_srch_start_ready;
+  assign verdict_take = crc_srch_verdict_valid & srch_crc_verdict_ready;
+  assign wr_req_take = srch_dma_wr_req_valid && dma_srch_wr_req_ready;
+  assign wr_rsp_take = dma_srch_wr_rsp_valid && srch_dma_wr_rsp_ready;
 
   // port-side bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_hold_q    <= '0;
-      engine_running_q <= 1'b0;
-      engine_start_q   <= '0;
-      verdict_count_q  <= 0;
+      engine_running_q <= '0;
+      started_once_q   <= '0;
+      tag_open_q       <= '0;
       fill_out_q       <= '0;
       build_out_q      <= '0;
       order_count_q    <= 0;
       write_out_q      <= 1'b0;
       write_job_q      <= '0;
+      for (int e = 0; e < EngineCount; e++) begin
+        verdict_count_q[e] <= 0;
+        engine_start_q[e]  <= '0;
+      end
     end else begin
-      if (start_take) begin
-        engine_hold_q[srch_tree_start.buffer] <= 1'b1;
-        engine_running_q <= 1'b1;
-        engine_start_q <= srch_tree_start;
-      end
-      if (tree_srch_end_valid) begin
-        engine_running_q <= 1'b0;
-      end
-      if (verdict_take) begin
-        engine_hold_q[crc_srch_verdict.buffer] <= 1'b0;
+      for (int e = 0; e < EngineCount; e++) begin
+        int unsigned count;
+        count = verdict_count_q[e];
+        if (start_take[e]) begin
+          engine_hold_q[pair_of(e, srch_tree_start[e].buffer)] <= 1'b1;
+          engine_running_q[e] <= 1'b1;
+          engine_start_q[e] <= srch_tree_start[e];
+          engine_job_q[e] <= pair_hyp[pair_of(e, srch_tree_start[e].buffer)].job;
+          started_once_q[e] <= 1'b1;
+          last_start_tag_q[e] <= srch_tree_start[e].tag;
+        end
+        if (tree_srch_end_valid[e]) begin
+          engine_running_q[e] <= 1'b0;
+        end
+        if (verdict_take[e]) begin
+          engine_hold_q[pair_of(e, crc_srch_verdict[e].buffer)] <= 1'b0;
+        end
+        if (front_store_verdict_valid[e]) begin
+          tag_open_q[front_store_verdict_tag[e]] <= 1'b0;
+        end
+
+        // verdicts due on this engine, oldest first
+        if (verdict_take[e]) begin
+          for (int i = 0; i < DueDepth - 1; i++) begin
+            verdict_due_q[e][i] <= verdict_due_q[e][i+1];
+          end
+        end
+        if (start_take[e] && (count - (verdict_take[e] ? 1 : 0) < DueDepth)) begin
+          verdict_due_q[e][count-(verdict_take[e]?1 : 0)] <= '{
+              start: srch_tree_start[e],
+              job: pair_hyp[pair_of(e, srch_tree_start[e].buffer)].job
+          };
+        end
+        verdict_count_q[e] <= count + (start_take[e] ? 1 : 0) - (verdict_take[e] ? 1 : 0);
       end
 
-      // verdicts due, oldest first
-      if (verdict_take) begin
-        verdict_due_q[0] <= verdict_due_q[1];
+      if (front_store_assign_valid) begin
+        tag_open_q[front_store_assign_hyp.tag] <= 1'b1;
       end
-      if (start_take) begin
-        verdict_due_q[verdict_count_q-(verdict_take?1 : 0)] <= srch_tree_start;
-      end
-      verdict_count_q <= verdict_count_q + (start_take ? 1 : 0) - (verdict_take ? 1 : 0);
-
       if (srch_rrec_fill_valid && rrec_srch_fill_ready) begin
         fill_out_q[srch_rrec_fill.buffer] <= 1'b1;
         fill_tag_q[srch_rrec_fill.buffer] <= srch_rrec_fill.tag;
+        tag_engine_q[srch_rrec_fill.tag]  <= EngineIdxW'(int'(srch_rrec_fill.buffer) / PairsPerEngine);
       end
       if (rrec_srch_filled_valid && srch_rrec_filled_ready) begin
         fill_out_q[rrec_srch_filled.buffer] <= 1'b0;
@@ -177,15 +229,32 @@ module gal_srch_chk
     end
   end
 
+  // the oldest number whose decode has not returned, seen from the verdict ports
+  logic [HypTagW-1:0] oldest_open;
+  logic               any_open;
+
+  always_comb begin
+    oldest_open = front_store_assign_hyp.tag;
+    any_open    = 1'b0;
+    for (int d = TagCount - 1; d > 0; d--) begin
+      logic [HypTagW-1:0] tag;
+      tag = front_store_assign_hyp.tag - HypTagW'(d);
+      if (!any_open && tag_open_q[tag]) begin
+        oldest_open = tag;
+        any_open    = 1'b1;
+      end
+    end
+  end
+
   // a request seen for the first time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_req_held_q <= 1'b0;
       done_held_q   <= 1'b0;
-      start_held_q  <= 1'b0;
+      start_held_q  <= '0;
       gather_held_q <= 1'b0;
     end else begin
-      start_held_q  <= srch_tree_start_valid && !tree_srch_start_ready;
+      start_held_q  <= srch_tree_start_valid & ~tree_srch_start_ready;
       gather_held_q <= srch_dma_gather_req_valid;
       wr_req_held_q <= srch_dma_wr_req_valid && !dma_srch_wr_req_ready;
       done_held_q   <= srch_host_done_valid && !host_srch_done_ready;
@@ -194,7 +263,7 @@ module gal_srch_chk
 
   assign wr_req_new = srch_dma_wr_req_valid && !wr_req_held_q;
   assign done_new   = srch_host_done_valid && !done_held_q;
-  assign start_new  = srch_tree_start_valid && !start_held_q;
+  assign start_new  = srch_tree_start_valid & ~start_held_q;
   assign gather_new = srch_dma_gather_req_valid && srch_rrec_fill_valid && !gather_held_q;
 
   // the job table is a ring of job_count valid slots from job_head
@@ -291,16 +360,6 @@ module gal_srch_chk
       .data (srch_rrec_fill)
   );
 
-  gal_stream_chk #(
-      .Width($bits(gal_engine_start_t))
-  ) u_start_chk (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(srch_tree_start_valid),
-      .ready(tree_srch_start_ready),
-      .data (srch_tree_start)
-  );
-
   // write beats come only after the request, two per record
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,29 +379,13 @@ module gal_srch_chk
   pairs_free_between_jobs :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (job_valid == '0) |-> (pair_busy == '0) && !code_full && !ready_full &&
-                   !engine_running_q && (verdict_count_q == 0))
+                   (engine_running_q == '0) && (engine_hold_q == '0) && (held_valid == '0))
   else $error("%m: a buffer pair or hypothesis is held with no job");
 
-  // the llr buffer is free from the end event, the context and schedule only from the verdict
-  fill_not_engine_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   srch_rrec_fill_valid |-> !(engine_running_q &&
-                   (engine_start_q.buffer == srch_rrec_fill.buffer)) &&
-                   !(srch_tree_start_valid && (srch_tree_start.buffer == srch_rrec_fill.buffer)))
-  else $error("%m: fill into the pair the engine runs");
-
-  build_not_engine_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   srch_cons_build_valid |-> !engine_hold_q[srch_cons_build.buffer])
-  else $error("%m: build into the pair the engine holds");
-
-  start_on_loaded_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   srch_tree_start_valid |-> !fill_out_q[srch_tree_start.buffer] &&
-                   !build_out_q[srch_tree_start.buffer] &&
-                   (fill_tag_q[srch_tree_start.buffer] == srch_tree_start.tag) &&
-                   (build_tag_q[srch_tree_start.buffer] == srch_tree_start.tag))
-  else $error("%m: engine start on a pair whose fill or build is not back");
+  // a pair is free only when neither its engine nor its gal_crc holds it
+  pair_free_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (pair_busy & engine_hold_q) == engine_hold_q)
+  else $error("%m: buffer pair released while its engine or gal_crc holds it");
 
   filled_matches_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -356,58 +399,152 @@ module gal_srch_chk
                    (build_tag_q[cons_srch_built.buffer] == cons_srch_built.tag))
   else $error("%m: build done with no build outstanding on that buffer and tag");
 
-  one_decode_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> !engine_running_q)
-  else $error("%m: engine started while a decode runs");
-
-  end_while_running :
-  assert property (@(posedge clk) disable iff (!rst_n) tree_srch_end_valid |-> engine_running_q)
-  else $error("%m: engine end with no decode running");
-
-  // gal_crc may still hold the other pair for the previous verdict, never the started one
-  start_beside_one_verdict :
+  // the llr buffer is free from the end event, the context and schedule only from the verdict
+  build_not_engine_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   start_take |-> (verdict_count_q - (verdict_take ? 1 : 0) <= 1) &&
-                   (!engine_hold_q[srch_tree_start.buffer] ||
-                    (verdict_take && (crc_srch_verdict.buffer == srch_tree_start.buffer))))
-  else $error("%m: engine start on a pair that gal_crc still holds, or two verdicts due");
-
-  verdict_matches_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   verdict_take |-> (verdict_count_q > 0) &&
-                   (crc_srch_verdict.buffer == verdict_due_q[0].buffer) &&
-                   (crc_srch_verdict.tag == verdict_due_q[0].tag))
-  else $error("%m: verdict taken with no matching engine start");
-
-  verdict_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   crc_srch_verdict_valid |-> !(engine_running_q && (verdict_count_q == 1)))
-  else $error("%m: verdict of a decode before its engine end");
-
-  // a pair is free only when neither the engine nor gal_crc holds it, and each verdict
-  // releases a busy pair, so no pair is released twice
-  pair_free_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (pair_busy & engine_hold_q) == engine_hold_q)
-  else $error("%m: buffer pair released while the engine or gal_crc holds it");
-
-  verdict_releases_busy_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   verdict_take |-> pair_busy[crc_srch_verdict.buffer])
-  else $error("%m: verdict for a pair that is already released");
-
-  engine_abort_while_running :
-  assert property (@(posedge clk) disable iff (!rst_n) srch_eng_abort |-> engine_running_q)
-  else $error("%m: engine abort with no decode running");
-
-  start_not_aborted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   start_new |-> !job_aborted[pair_job[srch_tree_start.buffer]])
-  else $error("%m: engine start offered for an aborted job");
+                   srch_cons_build_valid |-> !engine_hold_q[srch_cons_build.buffer])
+  else $error("%m: build into a pair whose verdict is due");
 
   gather_not_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   gather_new |-> !job_aborted[pair_job[srch_rrec_fill.buffer]])
+                   gather_new |-> !job_aborted[pair_hyp[srch_rrec_fill.buffer].job])
   else $error("%m: gather offered for an aborted job");
+
+  // numbers go out only with room in the store, and never 8 or more past the oldest decode
+  // still to return
+  assign_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   front_store_assign_valid |-> store_front_room &&
+                   (!any_open || (HypTagW'(front_store_assign_hyp.tag - oldest_open) <
+                                  HypTagW'(VerdictSlots))))
+  else $error("%m: hypothesis assigned past the 8 numbers the store holds");
+
+  committed_of_live_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   store_hit_valid |-> !job_aborted[store_hit_hyp.job])
+  else $error("%m: verdict of an aborted job offered to the hit writer");
+
+  // a completed job holds no pair, engine, verdict or number
+  logic [SrchJobSlots-1:0] job_held_by_pair;
+
+  always_comb begin
+    job_held_by_pair = '0;
+    for (int p = 0; p < SrchPairs; p++) begin
+      if (pair_busy[p]) begin
+        job_held_by_pair[pair_hyp[p].job] = 1'b1;
+      end
+    end
+    for (int e = 0; e < EngineCount; e++) begin
+      if (held_valid[e]) begin
+        job_held_by_pair[held_hyp[e].job] = 1'b1;
+      end
+      if (engine_running_q[e]) begin
+        job_held_by_pair[engine_job_q[e]] = 1'b1;
+      end
+      for (int i = 0; i < DueDepth; i++) begin
+        if (i < verdict_count_q[e]) begin
+          job_held_by_pair[verdict_due_q[e][i].job] = 1'b1;
+        end
+      end
+    end
+  end
+
+  free_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   done_new |-> (order_count_q > 0) && !job_held_by_pair[order_slot_q[0]] &&
+                   !store_job_busy[order_slot_q[0]])
+  else $error("%m: job completed while a pair, an engine or the store still holds it");
+
+  for (genvar e = 0; e < EngineCount; e++) begin : g_engine
+    localparam int unsigned Pair0 = PairsPerEngine * e;
+    logic [PairIdxW-1:0] start_pair;
+    logic [PairIdxW-1:0] verdict_pair;
+
+    assign start_pair   = PairIdxW'(Pair0 + int'(srch_tree_start[e].buffer));
+    assign verdict_pair = PairIdxW'(Pair0 + int'(crc_srch_verdict[e].buffer));
+
+    gal_stream_chk #(
+        .Width($bits(gal_engine_start_t))
+    ) u_start_chk (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .valid(srch_tree_start_valid[e]),
+        .ready(tree_srch_start_ready[e]),
+        .data (srch_tree_start[e])
+    );
+
+    fill_not_engine_pair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     srch_rrec_fill_valid |->
+                     !(engine_running_q[e] &&
+                       (PairIdxW'(Pair0 + int'(engine_start_q[e].buffer)) == srch_rrec_fill.buffer)) &&
+                     !(srch_tree_start_valid[e] && (start_pair == srch_rrec_fill.buffer)))
+    else $error("%m: fill into the pair the engine runs or is offered");
+
+    start_on_loaded_pair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     srch_tree_start_valid[e] |-> !fill_out_q[start_pair] && !build_out_q[start_pair] &&
+                     (fill_tag_q[start_pair] == srch_tree_start[e].tag) &&
+                     (build_tag_q[start_pair] == srch_tree_start[e].tag))
+    else $error("%m: engine start on a pair whose fill or build is not back");
+
+    // a number is decoded on the engine whose pair it was filled into
+    start_own_engine :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     srch_tree_start_valid[e] |->
+                     (tag_engine_q[srch_tree_start[e].tag] == EngineIdxW'(e)))
+    else $error("%m: engine started on a hypothesis filled for another engine");
+
+    start_in_number_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     start_take[e] && started_once_q[e] |->
+                     (HypTagW'(srch_tree_start[e].tag - last_start_tag_q[e]) != '0) &&
+                     (HypTagW'(srch_tree_start[e].tag - last_start_tag_q[e]) < HypTagW'(TagHalf)))
+    else $error("%m: engine started out of number order");
+
+    one_decode_at_a_time :
+    assert property (@(posedge clk) disable iff (!rst_n) start_take[e] |-> !engine_running_q[e])
+    else $error("%m: engine started while a decode runs");
+
+    end_while_running :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     tree_srch_end_valid[e] |-> engine_running_q[e])
+    else $error("%m: engine end with no decode running");
+
+    // gal_crc may still hold the other pair for the previous verdict, never the started one
+    start_beside_one_verdict :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     start_take[e] |-> (verdict_count_q[e] - (verdict_take[e] ? 1 : 0) <= 1) &&
+                     (!engine_hold_q[start_pair] ||
+                      (verdict_take[e] && (crc_srch_verdict[e].buffer == srch_tree_start[e].buffer))))
+    else $error("%m: engine start on a pair that gal_crc still holds, or two verdicts due");
+
+    verdict_matches_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     verdict_take[e] |-> (verdict_count_q[e] > 0) &&
+                     (crc_srch_verdict[e].buffer == verdict_due_q[e][0].start.buffer) &&
+                     (crc_srch_verdict[e].tag == verdict_due_q[e][0].start.tag))
+    else $error("%m: verdict taken out of the engine's start order");
+
+    verdict_after_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     crc_srch_verdict_valid[e] |-> !(engine_running_q[e] && (verdict_count_q[e] == 1)))
+    else $error("%m: verdict of a decode before its engine end");
+
+    verdict_releases_busy_pair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     verdict_take[e] |-> pair_busy[verdict_pair])
+    else $error("%m: verdict for a pair that is already released");
+
+    engine_abort_while_running :
+    assert property (@(posedge clk) disable iff (!rst_n) srch_eng_abort[e] |-> engine_running_q[e])
+    else $error("%m: engine abort with no decode running");
+
+    start_not_aborted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     start_new[e] |-> !job_aborted[pair_hyp[start_pair].job])
+    else $error("%m: engine start offered for an aborted job");
+  end
 
   done_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -448,14 +585,17 @@ endmodule
 
 bind gal_srch gal_srch_chk u_gal_srch_chk (
     .*,
-    .job_valid  (job_valid_q),
-    .job_aborted(job_aborted_q),
-    .job_tail   (job_tail_q),
-    .job_head   (job_head_q),
-    .job_count  (job_count_q),
-    .pair_busy  (u_front.pair_busy_q),
-    .code_full  (u_front.code_full_q),
-    .ready_full (u_front.ready_full_q),
-    .hit_job    (u_hit.job_q),
-    .pair_job   ('{u_front.pair_hyp_q[0].job, u_front.pair_hyp_q[1].job})
+    .job_valid     (job_valid_q),
+    .job_aborted   (job_aborted_q),
+    .job_tail      (job_tail_q),
+    .job_head      (job_head_q),
+    .job_count     (job_count_q),
+    .pair_busy     (u_front.pair_busy_q),
+    .code_full     (u_front.code_full_q),
+    .ready_full    (u_front.ready_full_q),
+    .store_job_busy(store_top_job_busy),
+    .hit_job       (u_hit.job_q),
+    .pair_hyp      (u_front.pair_hyp_q),
+    .held_valid    (u_front.held_valid_q),
+    .held_hyp      (u_front.held_hyp_q)
 );
