@@ -50,14 +50,14 @@ module gal_srch_tb;
   logic rrec_srch_filled_valid;
   logic srch_rrec_filled_ready;
   gal_fill_done_t rrec_srch_filled;
-  logic srch_tree_start_valid;
-  logic tree_srch_start_ready;
-  gal_engine_start_t srch_tree_start;
-  logic srch_eng_abort;
-  logic tree_srch_end_valid;
-  logic crc_srch_verdict_valid;
-  logic srch_crc_verdict_ready;
-  gal_verdict_t crc_srch_verdict;
+  logic [EngineCount-1:0] srch_tree_start_valid;
+  logic [EngineCount-1:0] tree_srch_start_ready;
+  gal_engine_start_t [EngineCount-1:0] srch_tree_start;
+  logic [EngineCount-1:0] srch_eng_abort;
+  logic [EngineCount-1:0] tree_srch_end_valid;
+  logic [EngineCount-1:0] crc_srch_verdict_valid;
+  logic [EngineCount-1:0] srch_crc_verdict_ready;
+  gal_verdict_t [EngineCount-1:0] crc_srch_verdict;
 
   gal_srch u_dut (.*);
 
@@ -127,6 +127,11 @@ module gal_srch_tb;
   longint unsigned start_cycles[$];
   logic [PlanKeyW-1:0] start_keys[$];
   longint unsigned verdict_cycles[$];
+  logic [HypTagW-1:0] verdict_tags[$];
+  longint unsigned start_cycle_of[logic [HypTagW-1:0]];
+  longint unsigned end_cycle_of[logic [HypTagW-1:0]];
+  longint unsigned verdict_cycle_of[logic [HypTagW-1:0]];
+  int unsigned engine_starts[EngineCount];
   logic [AxiAddrW-1:0] write_addrs[$];
   longint unsigned write_cycles[$];
   int unsigned abort_seen_count;
@@ -259,8 +264,9 @@ module gal_srch_tb;
     end
   end
 
-  // stand-in list engine: the plan is found from the gather and build of the started buffer
-  function automatic logic [PlanKeyW-1:0] key_of_buffer(logic buffer, logic [HypTagW-1:0] tag);
+  // stand-in list engines: the plan is found from the gather and build of the started pair
+  function automatic logic [PlanKeyW-1:0] key_of_pair(logic [PairIdxW-1:0] pair,
+                                                      logic [HypTagW-1:0] tag);
     logic [AxiAddrW-1:0] addr;
     logic [EW-1:0] llr_count;
     logic [DciAW-1:0] a;
@@ -268,14 +274,14 @@ module gal_srch_tb;
     llr_count = 'x;
     a = 'x;
     for (int i = fills.size() - 1; i >= 0; i--) begin
-      if (fills[i].fill.buffer == buffer && fills[i].fill.tag == tag) begin
+      if (fills[i].fill.buffer == pair && fills[i].fill.tag == tag) begin
         addr = gathers[i].addr;
         llr_count = EW'(gathers[i].llr_count);
         break;
       end
     end
     for (int i = builds.size() - 1; i >= 0; i--) begin
-      if (builds[i].build.buffer == buffer && builds[i].build.ctx.tag == tag) begin
+      if (builds[i].build.buffer == pair && builds[i].build.ctx.tag == tag) begin
         a = builds[i].build.ctx.a;
         break;
       end
@@ -283,90 +289,103 @@ module gal_srch_tb;
     return {addr, llr_count, a};
   endfunction
 
-  // the engine sends its end event and takes the next start while the verdict of the decode it
-  // ended waits behind it, as gal_crc does
+  // each engine sends its end event and takes the next start while the verdict of the decode
+  // it ended waits behind it, as gal_crc does
   typedef struct {
     gal_verdict_t verdict;
     int unsigned  delay;
   } verdict_wait_t;
 
-  bit engine_busy;
-  int unsigned engine_wait;
-  bit engine_aborted;
-  gal_engine_start_t engine_job;
-  verdict_plan_t engine_plan;
-  verdict_wait_t verdict_queue[$];
   longint unsigned end_cycles[$];
   int unsigned verdict_lag_max = 12;
+  int unsigned decode_jitter_max = 0;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tree_srch_start_ready <= 1'b0;
-      tree_srch_end_valid <= 1'b0;
-      crc_srch_verdict_valid <= 1'b0;
-      crc_srch_verdict <= '0;
-      engine_busy <= 1'b0;
-      engine_aborted <= 1'b0;
-      verdict_queue.delete();
-    end else begin
-      tree_srch_start_ready <= !engine_busy && !tree_srch_end_valid && chance(ready_percent);
-      tree_srch_end_valid   <= 1'b0;
-      if (srch_tree_start_valid && tree_srch_start_ready) begin
-        logic [PlanKeyW-1:0] key;
-        key = key_of_buffer(srch_tree_start.buffer, srch_tree_start.tag);
-        engine_busy <= 1'b1;
-        engine_job <= srch_tree_start;
+  for (genvar e = 0; e < EngineCount; e++) begin : g_engine_model
+    bit engine_busy;
+    int unsigned engine_wait;
+    bit engine_aborted;
+    gal_engine_start_t engine_job;
+    verdict_plan_t engine_plan;
+    verdict_wait_t verdict_queue[$];
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tree_srch_start_ready[e] <= 1'b0;
+        tree_srch_end_valid[e] <= 1'b0;
+        crc_srch_verdict_valid[e] <= 1'b0;
+        crc_srch_verdict[e] <= '0;
+        engine_busy <= 1'b0;
         engine_aborted <= 1'b0;
-        tree_srch_start_ready <= 1'b0;
-        start_cycles.push_back(cycle);
-        start_keys.push_back(key);
-        if (verdict_plan.exists(key)) begin
-          engine_plan <= verdict_plan[key];
-          engine_wait <= verdict_plan[key].delay;
-        end else begin
-          $display("ERROR: engine started on %h with no plan", key);
-          failures++;
-          engine_plan <= '{0, 0, 0, '0, 10};
-          engine_wait <= 10;
-        end
-      end else if (engine_busy) begin
-        if (srch_eng_abort && !engine_aborted) begin
-          engine_aborted   <= 1'b1;
-          abort_seen_count <= abort_seen_count + 1;
-          if (engine_wait > 3) begin
-            engine_wait <= 3;
+        verdict_queue.delete();
+      end else begin
+        tree_srch_start_ready[e] <= !engine_busy && !tree_srch_end_valid[e] &&
+            chance(ready_percent);
+        tree_srch_end_valid[e] <= 1'b0;
+        if (srch_tree_start_valid[e] && tree_srch_start_ready[e]) begin
+          logic [PlanKeyW-1:0] key;
+          int unsigned jitter;
+          key = key_of_pair(PairIdxW'(PairsPerEngine * e + int'(srch_tree_start[e].buffer)),
+                            srch_tree_start[e].tag);
+          jitter = $urandom_range(decode_jitter_max);
+          engine_busy <= 1'b1;
+          engine_job <= srch_tree_start[e];
+          engine_aborted <= 1'b0;
+          tree_srch_start_ready[e] <= 1'b0;
+          start_cycles.push_back(cycle);
+          start_keys.push_back(key);
+          start_cycle_of[srch_tree_start[e].tag] = cycle;
+          engine_starts[e]++;
+          if (verdict_plan.exists(key)) begin
+            engine_plan <= verdict_plan[key];
+            engine_wait <= verdict_plan[key].delay + jitter;
+          end else begin
+            $display("ERROR: engine %0d started on %h with no plan", e, key);
+            failures++;
+            engine_plan <= '{0, 0, 0, '0, 10};
+            engine_wait <= 10;
           end
-        end else if (engine_wait != 0) begin
-          engine_wait <= engine_wait - 1;
-        end else begin
-          verdict_wait_t pending;
-          pending.verdict = '0;
-          pending.verdict.buffer = engine_job.buffer;
-          pending.verdict.tag = engine_job.tag;
-          pending.verdict.hit = engine_plan.hit;
-          pending.verdict.aborted = engine_aborted || srch_eng_abort;
-          pending.verdict.rnti_index = RntiIdxW'(engine_plan.rnti_index);
-          pending.verdict.abs_metric = AbsPmW'(engine_plan.abs_metric);
-          pending.verdict.payload = engine_plan.payload;
-          pending.delay = 1 + $urandom_range(verdict_lag_max);
-          verdict_queue.push_back(pending);
-          engine_busy <= 1'b0;
-          tree_srch_end_valid <= 1'b1;
-          tree_srch_start_ready <= 1'b0;
-          end_cycles.push_back(cycle);
+        end else if (engine_busy) begin
+          if (srch_eng_abort[e] && !engine_aborted) begin
+            engine_aborted <= 1'b1;
+            abort_seen_count++;
+            if (engine_wait > 3) begin
+              engine_wait <= 3;
+            end
+          end else if (engine_wait != 0) begin
+            engine_wait <= engine_wait - 1;
+          end else begin
+            verdict_wait_t pending;
+            pending.verdict = '0;
+            pending.verdict.buffer = engine_job.buffer;
+            pending.verdict.tag = engine_job.tag;
+            pending.verdict.hit = engine_plan.hit;
+            pending.verdict.aborted = engine_aborted || srch_eng_abort[e];
+            pending.verdict.rnti_index = RntiIdxW'(engine_plan.rnti_index);
+            pending.verdict.abs_metric = AbsPmW'(engine_plan.abs_metric);
+            pending.verdict.payload = engine_plan.payload;
+            pending.delay = 1 + $urandom_range(verdict_lag_max);
+            verdict_queue.push_back(pending);
+            engine_busy <= 1'b0;
+            tree_srch_end_valid[e] <= 1'b1;
+            tree_srch_start_ready[e] <= 1'b0;
+            end_cycles.push_back(cycle);
+            end_cycle_of[engine_job.tag] = cycle;
+          end
         end
-      end
 
-      if (crc_srch_verdict_valid && srch_crc_verdict_ready) begin
-        crc_srch_verdict_valid <= 1'b0;
-        verdict_cycles.push_back(cycle);
-        void'(verdict_queue.pop_front());
-      end else if (!crc_srch_verdict_valid && verdict_queue.size() > 0) begin
-        if (verdict_queue[0].delay != 0) begin
-          verdict_queue[0].delay--;
-        end else begin
-          crc_srch_verdict_valid <= 1'b1;
-          crc_srch_verdict <= verdict_queue[0].verdict;
+        if (crc_srch_verdict_valid[e] && srch_crc_verdict_ready[e]) begin
+          crc_srch_verdict_valid[e] <= 1'b0;
+          verdict_cycles.push_back(cycle);
+          verdict_tags.push_back(crc_srch_verdict[e].tag);
+          verdict_cycle_of[crc_srch_verdict[e].tag] = cycle;
+          void'(verdict_queue.pop_front());
+        end else if (!crc_srch_verdict_valid[e] && verdict_queue.size() > 0) begin
+          if (verdict_queue[0].delay != 0) begin
+            verdict_queue[0].delay--;
+          end else begin
+            crc_srch_verdict_valid[e] <= 1'b1;
+            crc_srch_verdict[e] <= verdict_queue[0].verdict;
+          end
         end
       end
     end

@@ -177,6 +177,24 @@ function automatic int count_starts(logic [AxiAddrW-1:0] low, logic [AxiAddrW-1:
   return n;
 endfunction
 
+// the build of a hypothesis, found by its tag, as a parked build can leave behind later ones
+function automatic int build_index(int unsigned fill_index);
+  if (fill_index < fills.size()) begin
+    for (int i = builds.size() - 1; i >= 0; i--) begin
+      if (builds[i].build.ctx.tag == fills[fill_index].fill.tag &&
+          builds[i].build.buffer == fills[fill_index].fill.buffer) begin
+        return i;
+      end
+    end
+  end
+  return -1;
+endfunction
+
+function automatic gal_hyp_ctx_t build_of_fill(int unsigned fill_index);
+  int i = build_index(fill_index);
+  return (i < 0) ? '0 : builds[i].build.ctx;
+endfunction
+
 function automatic void report(string name, int unsigned failures_before);
   if (failures == failures_before) begin
     $display("TEST %s PASS", name);
@@ -295,9 +313,8 @@ task automatic test_decode_overlap();
   int unsigned jobs = 6;
   int unsigned first = dones.size();
   int unsigned gathers_first = gathers.size();
-  int unsigned verdicts_first = verdict_cycles.size();
-  int unsigned starts_first = start_cycles.size();
-  int unsigned ends_first = end_cycles.size();
+  int unsigned engine_followers = 0;
+  int unsigned pair_followers = 0;
   int unsigned early_starts = 0;
   int unsigned early_refills = 0;
   longint min_overlap = 1 << 30;
@@ -319,26 +336,47 @@ task automatic test_decode_overlap();
                    "overlap record %0d", n));
     end
   end
+  // each job is compared with the previous job on its engine and on its pair
   for (int n = 1; n < int'(jobs); n++) begin
-    longint overlap = longint'(verdict_cycles[verdicts_first+n-1]) -
+    gal_fill_req_t fill = fills[gathers_first+n].fill;
+    int prev_engine = -1;
+    int prev_pair = -1;
+    longint overlap = longint'(verdict_cycle_of[fills[gathers_first+n-1].fill.tag]) -
           longint'(gathers[gathers_first+n].cycle);
-    longint gap = longint'(start_cycles[starts_first+n]) - longint'(end_cycles[ends_first+n-1]);
     if (overlap < min_overlap) min_overlap = overlap;
-    if (gap > max_gap) max_gap = gap;
-    if (start_cycles[starts_first+n] < verdict_cycles[verdicts_first+n-1]) early_starts++;
-    // job n goes to the pair of job n - 2, whose llrs are free from its end event
-    if (n >= 2) begin
-      check(gathers[gathers_first+n].cycle > end_cycles[ends_first+n-2], $sformatf(
-            "overlap job %0d gathered before the end of job %0d on its pair", n, n - 2));
-      if (gathers[gathers_first+n].cycle < verdict_cycles[verdicts_first+n-2]) early_refills++;
+    for (int m = 0; m < n; m++) begin
+      gal_fill_req_t earlier = fills[gathers_first+m].fill;
+      if (int'(earlier.buffer) / PairsPerEngine == int'(fill.buffer) / PairsPerEngine) begin
+        prev_engine = m;
+      end
+      if (earlier.buffer == fill.buffer) prev_pair = m;
+    end
+    if (prev_engine >= 0) begin
+      logic [HypTagW-1:0] tag = fills[gathers_first+prev_engine].fill.tag;
+      longint gap = longint'(start_cycle_of[fill.tag]) - longint'(end_cycle_of[tag]);
+      engine_followers++;
+      if (gap > max_gap) max_gap = gap;
+      if (start_cycle_of[fill.tag] < verdict_cycle_of[tag]) early_starts++;
+    end
+    // the llrs of a pair are free from the end event of its previous decode
+    if (prev_pair >= 0) begin
+      logic [HypTagW-1:0] tag = fills[gathers_first+prev_pair].fill.tag;
+      pair_followers++;
+      check(gathers[gathers_first+n].cycle > end_cycle_of[tag], $sformatf(
+            "overlap job %0d gathered before the end of job %0d on its pair", n, prev_pair));
+      if (gathers[gathers_first+n].cycle < verdict_cycle_of[tag]) early_refills++;
     end
   end
   $display(
-      "overlap: gather of job n+1 at least %0d cycles before the verdict of job n, engine idle %0d after an end, %0d of %0d starts before the previous verdict, %0d of %0d pairs refilled before their verdict",
-      min_overlap, max_gap, early_starts, jobs - 1, early_refills, jobs - 2);
+      "overlap: gather of job n+1 at least %0d cycles before the verdict of job n, engine idle %0d after an end, %0d of %0d starts before the engine's previous verdict, %0d of %0d pairs refilled before their verdict",
+      min_overlap, max_gap, early_starts, engine_followers, early_refills, pair_followers);
   check(min_overlap > 0, "front end of the next job overlaps the decode");
-  check(early_starts > 0, "a start is taken while the previous verdict is still due");
-  check(early_refills > 0, "a pair is refilled while its previous verdict is still due");
+  check(early_starts > 0, "a start is taken while the engine's previous verdict is still due");
+  // with a pair per job slot or more, a decode job is only taken once an earlier one has
+  // completed, so the refill is checked by the search of srch_search_engines instead
+  if (PairCount < SrchJobSlots) begin
+    check(early_refills > 0, "a pair is refilled while its previous verdict is still due");
+  end
   report("srch_decode_overlap", errors_before);
 endtask
 
@@ -426,29 +464,43 @@ task automatic test_abort_gather();
   report("srch_abort_gather", errors_before);
 endtask
 
+// one long decode on every engine, then a job loaded behind them and aborted before it starts
 task automatic test_abort_staged();
   int unsigned errors_before = failures;
   int unsigned first = dones.size();
   int unsigned builds_first = build_done_count;
   int unsigned fills_first = fill_done_count;
-  logic [AxiAddrW-1:0] src_a = take_addr(512), dst_a = take_addr(32);
+  logic [AxiAddrW-1:0] src_a[EngineCount], dst_a[EngineCount];
+  gal_job_t job_a[EngineCount];
   logic [AxiAddrW-1:0] src_b = take_addr(512), dst_b = take_addr(32);
-  gal_job_t job_a = decode_job(0, 40, 432, 3, 1, src_a, dst_a);
   gal_job_t job_b = decode_job(3, 50, 400, 3, 1, src_b, dst_b);
-  plan(src_a, 432, 40, 1, 0, 321, 800);
+  int unsigned running = 0;
+  for (int e = 0; e < EngineCount; e++) begin
+    src_a[e] = take_addr(512);
+    dst_a[e] = take_addr(32);
+    job_a[e] = decode_job(0, 40, 432, 3, 1, src_a[e], dst_a[e]);
+    plan(src_a[e], 432, 40, 1, 0, 321 + e, 800);
+  end
   plan(src_b, 400, 50, 1, 0, 322, 100);
-  push_job(job_a);
+  for (int e = 0; e < EngineCount; e++) push_job(job_a[e]);
   push_job(job_b);
-  while (build_done_count < builds_first + 2 || fill_done_count < fills_first + 2) @(posedge clk);
+  while (build_done_count < builds_first + EngineCount + 1 ||
+         fill_done_count < fills_first + EngineCount + 1) begin
+    @(posedge clk);
+  end
   wait_cycles(5);
-  check(verdict_cycles.size() == 0 || verdict_cycles[$] < start_cycles[$],
-        "second job is staged while the first decodes");
+  for (int e = 0; e < EngineCount; e++) running += count_starts(src_a[e], src_a[e] + 4096);
+  check(running == EngineCount && count_starts(src_b, src_b + 4096) == 0,
+        "last job is staged while every engine decodes");
   host_srch_abort[3] <= 1'b1;
-  wait_dones(first + 2, "srch_abort_staged");
+  wait_dones(first + EngineCount + 1, "srch_abort_staged");
   host_srch_abort[3] <= 1'b0;
-  check_done(first, 0, STATUS_OK, 1, "decode beside a staged abort");
-  check_record(dst_a, expected_record(job_a, src_a, 432, 40, 0, 0, 0), "record beside abort");
-  check_done(first + 1, 3, STATUS_ABORTED, 0, "abort while staged");
+  for (int e = 0; e < EngineCount; e++) begin
+    check_done(first + e, 0, STATUS_OK, 1, "decode beside a staged abort");
+    check_record(dst_a[e], expected_record(job_a[e], src_a[e], 432, 40, 0, 0, 0),
+                 "record beside abort");
+  end
+  check_done(first + EngineCount, 3, STATUS_ABORTED, 0, "abort while staged");
   check(count_starts(src_b, src_b + 4096) == 0, "a staged job that is aborted never starts");
   follow_up("srch_abort_staged");
   report("srch_abort_staged", errors_before);
@@ -565,7 +617,6 @@ endfunction
 task automatic run_search(string name, gal_job_t job, cand_t list[$]);
   int unsigned first = dones.size();
   int unsigned gathers_first = gathers.size();
-  int unsigned builds_first = builds.size();
   hyp_expect_t hyps[$];
   gal_hit_t hits[$];
   logic [AxiAddrW-1:0] dst = job.desc.dst_addr[AxiAddrW-1:0];
@@ -581,23 +632,24 @@ task automatic run_search(string name, gal_job_t job, cand_t list[$]);
       gal_code_rsp_t code = code_of(DciAW'(hyps[h].a), EW'(hyps[h].llr_count));
       check(
           g.addr == hyps[h].addr && g.cce_mode && g.llr_count == hyps[h].llr_count &&
-              builds[builds_first+h].build.ctx.a == DciAW'(hyps[h].a),
+              build_index(gathers_first + h) >= 0 &&
+              build_of_fill(gathers_first + h).a == DciAW'(hyps[h].a),
           $sformatf(
           "%s: hypothesis %0d gathers %h/%0d size %0d, expected %h/%0d size %0d",
           name,
           h,
           g.addr,
           g.llr_count,
-          builds[builds_first+h].build.ctx.a,
+          build_of_fill(gathers_first + h).a,
           hyps[h].addr,
           hyps[h].llr_count,
           hyps[h].a
           ));
-      check(builds[builds_first+h].build.ctx.threshold ==
+      check(build_of_fill(gathers_first + h).threshold ==
                 rule_threshold(job.desc.threshold, hyps[h].llr_count, code.n_log2),
             $sformatf("%s: hypothesis %0d (E %0d, N %0d) threshold %h of field %h", name, h,
                       hyps[h].llr_count, 1 << code.n_log2,
-                      builds[builds_first+h].build.ctx.threshold, job.desc.threshold));
+                      build_of_fill(gathers_first + h).threshold, job.desc.threshold));
     end
   end
   check(count_writes(dst, dst + 4096) == hits.size(), $sformatf("%s: hit writes", name));
@@ -688,7 +740,7 @@ task automatic test_search_threshold();
   for (int f = 0; f < 2; f++) begin
     logic [AxiAddrW-1:0] src = take_addr(128 * 64), dst = take_addr(64 * 32);
     logic [AxiAddrW-1:0] cand = take_addr(256);
-    int unsigned builds_first = builds.size();
+    int unsigned gathers_first = gathers.size();
     int unsigned shortened = 0;
     int unsigned repeated = 0;
     cand_t list[$];
@@ -710,13 +762,13 @@ task automatic test_search_threshold();
       int unsigned n = 1 << code_of(DciAW'(hyps[h].a), EW'(hyps[h].llr_count)).n_log2;
       if (hyps[h].llr_count < n) shortened++;
       else repeated++;
-      if (builds_first + h < builds.size()) begin
+      if (build_index(gathers_first + h) >= 0) begin
         logic [AbandonW-1:0] want = (hyps[h].llr_count < n && f == 0) ? fields[f][31:16] :
             fields[f][15:0];
-        check(builds[builds_first+h].build.ctx.threshold == want, $sformatf(
+        check(build_of_fill(gathers_first + h).threshold == want, $sformatf(
               "srch_search_threshold field %h: hypothesis %0d (A %0d, E %0d, N %0d) gets %h",
               fields[f], h, hyps[h].a, hyps[h].llr_count, n,
-              builds[builds_first+h].build.ctx.threshold));
+              build_of_fill(gathers_first + h).threshold));
       end
     end
     check(shortened >= 3 && repeated >= 3, $sformatf(
@@ -773,7 +825,9 @@ task automatic test_search_abort();
   host_srch_abort[2] <= 1'b0;
   writes = count_writes(dst, dst + 4096);
   check_done(first, 2, STATUS_ABORTED, writes, "abort during a search");
-  check(writes >= 2 && writes <= 4, $sformatf("hits before the abort: %0d", writes));
+  // at the fourth start at most two decodes per engine are running or still due a verdict
+  check(writes >= 4 - 2 * int'(EngineCount) && writes <= 4, $sformatf(
+        "hits before the abort: %0d", writes));
   check(count_starts(src, src + 128 * 64) == 4, "search stops at the abort");
   for (int h = 0; h < writes; h++) begin
     check_record(dst + AxiAddrW'(HitBytes * h), expected_record(
@@ -938,6 +992,7 @@ task automatic test_reset();
   start_cycles.delete();
   verdict_cycles.delete();
   end_cycles.delete();
+  verdict_tags.delete();
   wait_cycles(3);
   src_a = take_addr(512);
   dst_a = take_addr(32);
@@ -958,8 +1013,7 @@ endtask
 
 // random searches against the reference rules: duplicates, nested candidates, equal sizes,
 // sizes that do not fit and close metrics
-task automatic test_search_random(int unsigned searches);
-  int unsigned errors_before = failures;
+task automatic search_random(int unsigned searches);
   for (int n = 0; n < int'(searches); n++) begin
     logic [AxiAddrW-1:0] src = take_addr(128 * 256), dst = take_addr(64 * 32);
     logic [AxiAddrW-1:0] cand = take_addr(256);
@@ -1012,7 +1066,98 @@ task automatic test_search_random(int unsigned searches);
     end
     run_search("srch_search_random", job, list);
   end
+endtask
+
+task automatic test_search_random(int unsigned searches);
+  int unsigned errors_before = failures;
+  search_random(searches);
   report("srch_search_random", errors_before);
+endtask
+
+// verdicts of later numbers overtake an earlier one on another engine, so hits wait in the store
+// behind a long decode and the store fills, and random searches run with random decode lengths
+int unsigned room_low_cycles;
+
+always @(posedge clk) begin
+  if (rst_n && (u_dut.job_valid_q != '0) && !u_dut.store_front_room) begin
+    room_low_cycles <= room_low_cycles + 1;
+  end
+end
+
+function automatic int unsigned verdicts_overtaken(int unsigned from);
+  int unsigned count = 0;
+  for (int j = int'(from) + 1; j < verdict_tags.size(); j++) begin
+    if (HypTagW'(verdict_tags[j-1] - verdict_tags[j]) < HypTagW'(1 << (HypTagW - 1)) &&
+        verdict_tags[j-1] != verdict_tags[j]) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// pairs given their next hypothesis before the verdict of the previous one, from fill index
+// first on
+function automatic int unsigned early_refills_since(int unsigned first);
+  int unsigned count = 0;
+  for (int n = int'(first) + 1; n < fills.size() && n < gathers.size(); n++) begin
+    for (int m = n - 1; m >= int'(first); m--) begin
+      if (fills[m].fill.buffer == fills[n].fill.buffer) begin
+        if (verdict_cycle_of.exists(fills[m].fill.tag) &&
+            gathers[n].cycle < verdict_cycle_of[fills[m].fill.tag]) begin
+          count++;
+        end
+        break;
+      end
+    end
+  end
+  return count;
+endfunction
+
+task automatic test_search_engines();
+  int unsigned errors_before = failures;
+  int unsigned verdicts_first = verdict_tags.size();
+  int unsigned room_low_first = room_low_cycles;
+  int unsigned fills_first = fills.size();
+  int unsigned refills;
+  int unsigned starts_first[EngineCount];
+  int unsigned overtaken;
+  logic [AxiAddrW-1:0] src = take_addr(128 * 64), dst = take_addr(64 * 32);
+  logic [AxiAddrW-1:0] cand = take_addr(256);
+  cand_t list[$];
+  gal_job_t job;
+  for (int e = 0; e < EngineCount; e++) starts_first[e] = engine_starts[e];
+  for (int i = 0; i < 16; i++) list.push_back('{CceIdxW'(2 * i), 2});
+  list.push_back('{0, 1});
+  list.push_back('{2, 2});
+  write_list(cand, list);
+  job = search_job(1, 30, 50, 64, list.size(), 2, src, dst, cand);
+  foreach (list[i]) begin
+    int unsigned e = CceLlrs * list[i].agg_level;
+    logic [AxiAddrW-1:0] addr = src + AxiAddrW'(CceBytes * list[i].start_cce);
+    if (!verdict_plan.exists(plan_key(addr, e, 30))) begin
+      plan(addr, e, 30, (i % 3) != 2, i % 2, 100 + i, (i == 0) ? 1500 : 20);
+      plan(addr, e, 50, (i % 4) == 1, 1, 100 + (i % 5), 20);
+    end
+  end
+  run_search("srch_search_engines", job, list);
+  overtaken = verdicts_overtaken(verdicts_first);
+  refills = early_refills_since(fills_first);
+  $display(
+      "engines: %0d verdicts overtook an earlier number, store full for %0d cycles, %0d pairs refilled before their verdict",
+      overtaken, room_low_cycles - room_low_first, refills);
+  check(refills > 0, "a pair is refilled while its previous verdict is still due");
+  if (EngineCount > 1) begin
+    check(overtaken > 0, "a later number's verdict comes before an earlier one");
+    check(room_low_cycles > room_low_first, "the store fills behind a long decode");
+  end
+  for (int e = 0; e < EngineCount; e++) begin
+    check(engine_starts[e] > starts_first[e], $sformatf("engine %0d decodes", e));
+  end
+
+  decode_jitter_max = 150;
+  search_random(6);
+  decode_jitter_max = 0;
+  report("srch_search_engines", errors_before);
 endtask
 
 // random decode traffic with random aborts
@@ -1103,6 +1248,7 @@ initial begin
   cycle = 0;
   failures = 0;
   abort_seen_count = 0;
+  room_low_cycles = 0;
   rst_n = 1'b1;
   host_srch_abort = '0;
   #1 rst_n = 1'b0;
@@ -1131,6 +1277,7 @@ initial begin
   test_search_abort_sizes();
   test_search_carry();
   test_search_random(25);
+  test_search_engines();
   test_random(40);
   test_reset();
   check_idle();
