@@ -1160,6 +1160,65 @@ task automatic test_search_engines();
   report("srch_search_engines", errors_before);
 endtask
 
+// searches stopped at random points, with random fill, build and decode times: the hits
+// written are the first ones of the reference, and the count in the done matches them
+task automatic test_search_stop(int unsigned searches);
+  int unsigned errors_before = failures;
+  decode_jitter_max = 60;
+  for (int n = 0; n < int'(searches); n++) begin
+    int unsigned first = dones.size();
+    logic [AxiAddrW-1:0] src = take_addr(128 * 64), dst = take_addr(64 * 32);
+    logic [AxiAddrW-1:0] cand = take_addr(256);
+    int unsigned ring = $urandom_range(RingCount - 1);
+    int unsigned cand_count = $urandom_range(24, 8);
+    int unsigned writes;
+    cand_t list[$];
+    hyp_expect_t hyps[$];
+    gal_hit_t hits[$];
+    gal_job_t job;
+    for (int i = 0; i < int'(cand_count); i++) begin
+      list.push_back('{CceIdxW'($urandom_range(62)), 2});
+    end
+    write_list(cand, list);
+    job = search_job(ring, 20 + $urandom_range(20), 50 + $urandom_range(20), 64, list.size(), 2,
+                     src, dst, cand);
+    foreach (list[i]) begin
+      logic [AxiAddrW-1:0] addr = src + AxiAddrW'(CceBytes * list[i].start_cce);
+      plan(addr, 216, job.desc.a_len, $urandom_range(1), $urandom_range(1), $urandom_range(3),
+           $urandom_range(80, 10));
+      plan(addr, 216, job.desc.size1, $urandom_range(1), $urandom_range(1), $urandom_range(3),
+           $urandom_range(80, 10));
+    end
+    search_expect(job, list, hyps, hits);
+    fill_delay_max  = $urandom_range(80, 4);
+    build_delay_max = $urandom_range(80, 4);
+    push_job(job);
+    wait_cycles($urandom_range(600, 20));
+    host_srch_abort[ring] <= 1'b1;
+    wait_dones(first + 1, "srch_search_stop");
+    host_srch_abort[ring] <= 1'b0;
+    writes = count_writes(dst, dst + 4096);
+    check(dones[first].ring == RingIdxW'(ring) &&
+              (dones[first].status == STATUS_ABORTED || dones[first].status == STATUS_OK),
+          $sformatf("srch_search_stop %0d: done ring and status", n));
+    check(dones[first].hit_count == HitCountW'(writes) && writes <= hits.size(), $sformatf(
+          "srch_search_stop %0d: %0d hits counted, %0d written, %0d in the reference", n,
+          dones[first].hit_count, writes, hits.size()));
+    if (dones[first].status == STATUS_OK) begin
+      check(writes == hits.size(), $sformatf("srch_search_stop %0d: every hit written", n));
+    end
+    for (int h = 0; h < writes && h < hits.size(); h++) begin
+      check_record(dst + AxiAddrW'(HitBytes * h), hits[h], $sformatf(
+                   "srch_search_stop %0d hit %0d", n, h));
+    end
+  end
+  fill_delay_max  = 40;
+  build_delay_max = 40;
+  decode_jitter_max = 0;
+  follow_up("srch_search_stop");
+  report("srch_search_stop", errors_before);
+endtask
+
 // random decode traffic with random aborts
 task automatic test_random(int unsigned jobs);
   int unsigned errors_before = failures;
@@ -1278,6 +1337,7 @@ initial begin
   test_search_carry();
   test_search_random(25);
   test_search_engines();
+  test_search_stop(30);
   test_random(40);
   test_reset();
   check_idle();
