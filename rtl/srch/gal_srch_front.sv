@@ -408,7 +408,7 @@ module gal_srch_front
       alloc_within = 1'b0;
     end else if (free_pair[1]) begin
       alloc_within = 1'b1;
-    end else if (reuse_pair[0] && (match_pair[0] || !reuse_pair[1])) begin
+    end else if (reuse_pair[0] && (match_pair[0] || !reuse_pair[1] || !match_pair[1])) begin
       alloc_within = 1'b0;
       ready_reuse  = 1'b1;
     end else if (reuse_pair[1]) begin
