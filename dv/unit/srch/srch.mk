@@ -15,11 +15,12 @@ SRCH_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) --output-groups 0 -Wno
 TEST_TARGETS += test-srch
 
 $(SRCH_BUILD)/obj/Vgal_srch_tb: rtl/gal_pkg.sv rtl/srch/srch.f $(wildcard rtl/srch/*.sv) \
-  $(wildcard dv/unit/srch/*.sv*) dv/chk/gal_srch_chk.sv dv/chk/gal_stream_chk.sv
+  $(wildcard dv/unit/srch/*.sv*) dv/chk/gal_srch_chk.sv dv/chk/gal_srch_store_chk.sv \
+  dv/chk/gal_stream_chk.sv
 	@mkdir -p $(SRCH_BUILD)
 	$(VERILATOR) $(SRCH_VFLAGS) --Mdir $(SRCH_BUILD)/obj -Idv/unit/srch rtl/gal_pkg.sv \
 	  -F rtl/srch/srch.f dv/chk/gal_stream_chk.sv dv/chk/gal_srch_chk.sv \
-	  dv/unit/srch/gal_srch_tb.sv > $(SRCH_BUILD)/build.txt 2>&1 \
+	  dv/chk/gal_srch_store_chk.sv dv/unit/srch/gal_srch_tb.sv > $(SRCH_BUILD)/build.txt 2>&1 \
 	  || { tail -40 $(SRCH_BUILD)/build.txt; exit 1; }
 
 # a test passes only with its own pass line from a run that reached its end, so a crash, an
