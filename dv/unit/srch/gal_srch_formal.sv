@@ -28,10 +28,10 @@ module gal_srch_formal
     input logic           rrec_srch_filled_valid,
     input gal_fill_done_t rrec_srch_filled,
 
-    input logic         tree_srch_start_ready,
-    input logic         tree_srch_end_valid,
-    input logic         crc_srch_verdict_valid,
-    input gal_verdict_t crc_srch_verdict
+    input logic         [EngineCount-1:0] tree_srch_start_ready,
+    input logic         [EngineCount-1:0] tree_srch_end_valid,
+    input logic         [EngineCount-1:0] crc_srch_verdict_valid,
+    input gal_verdict_t [EngineCount-1:0] crc_srch_verdict
 );
 
   localparam int unsigned CountW = 8;
@@ -58,10 +58,10 @@ module gal_srch_formal
   logic srch_rrec_fill_valid;
   gal_fill_req_t srch_rrec_fill;
   logic srch_rrec_filled_ready;
-  logic srch_tree_start_valid;
-  gal_engine_start_t srch_tree_start;
-  logic srch_eng_abort;
-  logic srch_crc_verdict_ready;
+  logic [EngineCount-1:0] srch_tree_start_valid;
+  gal_engine_start_t [EngineCount-1:0] srch_tree_start;
+  logic [EngineCount-1:0] srch_eng_abort;
+  logic [EngineCount-1:0] srch_crc_verdict_ready;
 
   gal_srch u_dut (.*);
 
@@ -86,8 +86,8 @@ module gal_srch_formal
   logic built_take;
   logic fill_take;
   logic filled_take;
-  logic start_take;
-  logic verdict_take;
+  logic [EngineCount-1:0] start_take;
+  logic [EngineCount-1:0] verdict_take;
 
   assign job_take      = host_srch_job_valid && srch_host_job_ready;
   assign done_take     = srch_host_done_valid && host_srch_done_ready;
@@ -102,8 +102,12 @@ module gal_srch_formal
   assign built_take    = cons_srch_built_valid && srch_cons_built_ready;
   assign fill_take     = srch_rrec_fill_valid && rrec_srch_fill_ready;
   assign filled_take   = rrec_srch_filled_valid && srch_rrec_filled_ready;
-  assign start_take    = srch_tree_start_valid && tree_srch_start_ready;
-  assign verdict_take  = crc_srch_verdict_valid && srch_crc_verdict_ready;
+  assign start_take    = srch_tree_start_valid & tree_srch_start_ready;
+  assign verdict_take  = crc_srch_verdict_valid & srch_crc_verdict_ready;
+
+  function automatic logic [PairIdxW-1:0] pair_index(int unsigned engine, logic buffer);
+    return PairIdxW'(PairsPerEngine * engine + int'(buffer));
+  endfunction
 
   // environment state
   logic [CountW-1:0] jobs_out_q;
@@ -115,11 +119,11 @@ module gal_srch_formal
   logic [SrchPairs-1:0] build_out_q;
   logic [HypTagW-1:0] fill_tag_q[SrchPairs];
   logic [HypTagW-1:0] build_tag_q[SrchPairs];
-  logic engine_running_q;
-  gal_engine_start_t engine_start_q;
+  logic [EngineCount-1:0] engine_running_q;
+  gal_engine_start_t engine_start_q[EngineCount];
   logic [SrchPairs-1:0] pair_hold_q;
-  gal_engine_start_t verdict_due_q[SrchPairs];
-  logic [1:0] verdict_count_q;
+  gal_engine_start_t verdict_due_q[EngineCount][PairsPerEngine];
+  logic [1:0] verdict_count_q[EngineCount];
   logic [SrchJobIdxW-1:0] write_job_q;
   logic [SrchJobIdxW-1:0] retired_job_q;
 
@@ -132,10 +136,12 @@ module gal_srch_formal
       wr_rsp_owed_q    <= '0;
       fill_out_q       <= '0;
       build_out_q      <= '0;
-      engine_running_q <= 1'b0;
-      engine_start_q   <= '0;
+      engine_running_q <= '0;
       pair_hold_q      <= '0;
-      verdict_count_q  <= '0;
+      for (int e = 0; e < EngineCount; e++) begin
+        engine_start_q[e]  <= '0;
+        verdict_count_q[e] <= '0;
+      end
       write_job_q      <= '0;
       retired_job_q    <= '0;
     end else begin
@@ -156,18 +162,22 @@ module gal_srch_formal
         build_tag_q[srch_cons_build.buffer] <= srch_cons_build.ctx.tag;
       end
       if (built_take) build_out_q[cons_srch_built.buffer] <= 1'b0;
-      if (start_take) begin
-        engine_running_q <= 1'b1;
-        engine_start_q <= srch_tree_start;
-        pair_hold_q[srch_tree_start.buffer] <= 1'b1;
+      for (int e = 0; e < EngineCount; e++) begin
+        if (start_take[e]) begin
+          engine_running_q[e] <= 1'b1;
+          engine_start_q[e] <= srch_tree_start[e];
+          pair_hold_q[pair_index(e, srch_tree_start[e].buffer)] <= 1'b1;
+        end
+        if (tree_srch_end_valid[e]) engine_running_q[e] <= 1'b0;
+        if (verdict_take[e]) begin
+          pair_hold_q[pair_index(e, crc_srch_verdict[e].buffer)] <= 1'b0;
+          verdict_due_q[e][0] <= verdict_due_q[e][1];
+        end
+        if (start_take[e]) begin
+          verdict_due_q[e][verdict_count_q[e]-2'(verdict_take[e])] <= srch_tree_start[e];
+        end
+        verdict_count_q[e] <= verdict_count_q[e] + 2'(start_take[e]) - 2'(verdict_take[e]);
       end
-      if (tree_srch_end_valid) engine_running_q <= 1'b0;
-      if (verdict_take) begin
-        pair_hold_q[crc_srch_verdict.buffer] <= 1'b0;
-        verdict_due_q[0] <= verdict_due_q[1];
-      end
-      if (start_take) verdict_due_q[verdict_count_q-2'(verdict_take)] <= srch_tree_start;
-      verdict_count_q <= verdict_count_q + 2'(start_take) - 2'(verdict_take);
       if (wr_req_take) write_job_q <= u_dut.u_hit.job_q;
       if (u_dut.job_retire) retired_job_q <= u_dut.job_head_q;
     end
@@ -199,11 +209,13 @@ module gal_srch_formal
                                         fill_tag_q[rrec_srch_filled.buffer] == rrec_srch_filled.tag));
     assume (!cons_srch_built_valid || (build_out_q[cons_srch_built.buffer] &&
                                        build_tag_q[cons_srch_built.buffer] == cons_srch_built.tag));
-    assume (!tree_srch_end_valid || engine_running_q);
-    assume (!crc_srch_verdict_valid || (verdict_count_q != '0 &&
-                                        !(engine_running_q && verdict_count_q == 2'd1) &&
-                                        crc_srch_verdict.buffer == verdict_due_q[0].buffer &&
-                                        crc_srch_verdict.tag == verdict_due_q[0].tag));
+    for (int e = 0; e < EngineCount; e++) begin
+      assume (!tree_srch_end_valid[e] || engine_running_q[e]);
+      assume (!crc_srch_verdict_valid[e] ||
+              (verdict_count_q[e] != '0 && !(engine_running_q[e] && verdict_count_q[e] == 2'd1) &&
+               crc_srch_verdict[e].buffer == verdict_due_q[e][0].buffer &&
+               crc_srch_verdict[e].tag == verdict_due_q[e][0].tag));
+    end
   end
 
   // inputs held until taken
@@ -213,14 +225,14 @@ module gal_srch_formal
   logic code_rsp_held_q;
   logic built_held_q;
   logic filled_held_q;
-  logic verdict_held_q;
+  logic [EngineCount-1:0] verdict_held_q;
   gal_job_t job_q;
   gal_dma_rd_beat_t rd_beat_q;
   logic wr_rsp_err_q;
   gal_code_rsp_t code_rsp_q;
   gal_buf_done_t built_q;
   gal_fill_done_t filled_q;
-  gal_verdict_t verdict_q;
+  gal_verdict_t [EngineCount-1:0] verdict_q;
 
   always_ff @(posedge clk) begin
     job_held_q      <= !init_q && host_srch_job_valid && !srch_host_job_ready;
@@ -229,7 +241,7 @@ module gal_srch_formal
     code_rsp_held_q <= !init_q && cons_srch_code_rsp_valid && !srch_cons_code_rsp_ready;
     built_held_q    <= !init_q && cons_srch_built_valid && !srch_cons_built_ready;
     filled_held_q   <= !init_q && rrec_srch_filled_valid && !srch_rrec_filled_ready;
-    verdict_held_q  <= !init_q && crc_srch_verdict_valid && !srch_crc_verdict_ready;
+    verdict_held_q  <= init_q ? '0 : crc_srch_verdict_valid & ~srch_crc_verdict_ready;
     job_q           <= host_srch_job;
     rd_beat_q       <= dma_srch_rd_beat;
     wr_rsp_err_q    <= dma_srch_wr_rsp_err;
@@ -246,7 +258,9 @@ module gal_srch_formal
     if (code_rsp_held_q) assume (cons_srch_code_rsp_valid && cons_srch_code_rsp == code_rsp_q);
     if (built_held_q) assume (cons_srch_built_valid && cons_srch_built == built_q);
     if (filled_held_q) assume (rrec_srch_filled_valid && rrec_srch_filled == filled_q);
-    if (verdict_held_q) assume (crc_srch_verdict_valid && crc_srch_verdict == verdict_q);
+    for (int e = 0; e < EngineCount; e++) begin
+      if (verdict_held_q[e]) assume (crc_srch_verdict_valid[e] && crc_srch_verdict[e] == verdict_q[e]);
+    end
   end
 
   // outputs held until taken
@@ -254,7 +268,7 @@ module gal_srch_formal
   logic gather_held_q;
   logic fill_held_q;
   logic build_held_q;
-  logic start_held_q;
+  logic [EngineCount-1:0] start_held_q;
   logic wr_req_held_q;
   logic wr_beat_held_q;
   logic code_req_held_q;
@@ -263,7 +277,7 @@ module gal_srch_formal
   gal_gather_req_t gather_q;
   gal_fill_req_t fill_q;
   gal_build_req_t build_q;
-  gal_engine_start_t start_q;
+  gal_engine_start_t [EngineCount-1:0] start_q;
   gal_dma_req_t wr_req_q;
   gal_dma_wr_beat_t wr_beat_q;
   gal_code_req_t code_req_q;
@@ -274,7 +288,7 @@ module gal_srch_formal
     gather_held_q   <= !init_q && srch_dma_gather_req_valid && !dma_srch_gather_req_ready;
     fill_held_q     <= !init_q && srch_rrec_fill_valid && !rrec_srch_fill_ready;
     build_held_q    <= !init_q && srch_cons_build_valid && !cons_srch_build_ready;
-    start_held_q    <= !init_q && srch_tree_start_valid && !tree_srch_start_ready;
+    start_held_q    <= init_q ? '0 : srch_tree_start_valid & ~tree_srch_start_ready;
     wr_req_held_q   <= !init_q && srch_dma_wr_req_valid && !dma_srch_wr_req_ready;
     wr_beat_held_q  <= !init_q && srch_dma_wr_beat_valid && !dma_srch_wr_beat_ready;
     code_req_held_q <= !init_q && srch_cons_code_req_valid && !cons_srch_code_req_ready;
@@ -297,7 +311,9 @@ module gal_srch_formal
       if (gather_held_q) assert (srch_dma_gather_req_valid && srch_dma_gather_req == gather_q);
       if (fill_held_q) assert (srch_rrec_fill_valid && srch_rrec_fill == fill_q);
       if (build_held_q) assert (srch_cons_build_valid && srch_cons_build == build_q);
-      if (start_held_q) assert (srch_tree_start_valid && srch_tree_start == start_q);
+      for (int e = 0; e < EngineCount; e++) begin
+        if (start_held_q[e]) assert (srch_tree_start_valid[e] && srch_tree_start[e] == start_q[e]);
+      end
       if (wr_req_held_q) assert (srch_dma_wr_req_valid && srch_dma_wr_req == wr_req_q);
       if (wr_beat_held_q) assert (srch_dma_wr_beat_valid && srch_dma_wr_beat == wr_beat_q);
       if (code_req_held_q) assert (srch_cons_code_req_valid && srch_cons_code_req == code_req_q);
@@ -318,29 +334,35 @@ module gal_srch_formal
 `ifdef GAL_SRCH_BUFFERS
       if (u_dut.job_valid_q == '0) begin
         assert (u_dut.u_front.pair_busy_q == '0 && !u_dut.u_front.code_full_q &&
-                !u_dut.u_front.ready_full_q && !engine_running_q && verdict_count_q == '0);
+                !u_dut.u_front.ready_full_q && engine_running_q == '0 && pair_hold_q == '0);
       end
       assert ((u_dut.u_front.pair_busy_q & pair_hold_q) == pair_hold_q);
-      if (srch_rrec_fill_valid) begin
-        assert (!(engine_running_q && engine_start_q.buffer == srch_rrec_fill.buffer));
-        assert (!(srch_tree_start_valid && srch_tree_start.buffer == srch_rrec_fill.buffer));
-        assert (!fill_out_q[srch_rrec_fill.buffer]);
-      end
+      if (u_dut.front_store_assign_valid) assert (u_dut.store_front_room);
+      if (srch_rrec_fill_valid) assert (!fill_out_q[srch_rrec_fill.buffer]);
       if (srch_cons_build_valid) begin
         assert (!pair_hold_q[srch_cons_build.buffer]);
         assert (!build_out_q[srch_cons_build.buffer]);
       end
-      if (start_take) begin
-        assert (!pair_hold_q[srch_tree_start.buffer] ||
-                (verdict_take && crc_srch_verdict.buffer == srch_tree_start.buffer));
+      for (int e = 0; e < EngineCount; e++) begin
+        if (srch_rrec_fill_valid) begin
+          assert (!(engine_running_q[e] &&
+                    pair_index(e, engine_start_q[e].buffer) == srch_rrec_fill.buffer));
+          assert (!(srch_tree_start_valid[e] &&
+                    pair_index(e, srch_tree_start[e].buffer) == srch_rrec_fill.buffer));
+        end
+        if (start_take[e]) begin
+          assert (!pair_hold_q[pair_index(e, srch_tree_start[e].buffer)] ||
+                  (verdict_take[e] && crc_srch_verdict[e].buffer == srch_tree_start[e].buffer));
+        end
+        if (srch_tree_start_valid[e]) begin
+          assert (!engine_running_q[e]);
+          assert (!fill_out_q[pair_index(e, srch_tree_start[e].buffer)] &&
+                  !build_out_q[pair_index(e, srch_tree_start[e].buffer)]);
+          assert (fill_tag_q[pair_index(e, srch_tree_start[e].buffer)] == srch_tree_start[e].tag &&
+                  build_tag_q[pair_index(e, srch_tree_start[e].buffer)] == srch_tree_start[e].tag);
+        end
+        if (srch_eng_abort[e]) assert (engine_running_q[e]);
       end
-      if (srch_tree_start_valid) begin
-        assert (!engine_running_q);
-        assert (!fill_out_q[srch_tree_start.buffer] && !build_out_q[srch_tree_start.buffer]);
-        assert (fill_tag_q[srch_tree_start.buffer] == srch_tree_start.tag &&
-                build_tag_q[srch_tree_start.buffer] == srch_tree_start.tag);
-      end
-      if (srch_eng_abort) assert (engine_running_q);
 `endif
 `ifdef GAL_SRCH_JOBS
       if (srch_host_done_valid) assert (jobs_out_q != '0);

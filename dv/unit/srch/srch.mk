@@ -48,16 +48,21 @@ test-srch: $(SRCH_BUILD)/obj/Vgal_srch_tb
 	done; \
 	exit $$status
 
-# bounded proof of the checker invariants at depth 24 (a whole DECODE job with its record
-# is reachable at depth 23), and the cover of that job
+# bounded proof of the checker invariants at depth 27 (a whole DECODE job with its record
+# completes at step 26), and the cover of that job. The build's defines are added to every
+# read_slang line, so the proof runs at the engine count of the build
 .PHONY: formal-srch
+
+SRCH_FORMAL_DEFINES := $(addprefix -D ,$(BUILD_DEFINES))
 
 formal-srch:
 	@mkdir -p $(SRCH_BUILD)/formal
 	@status=0; \
 	for task in bmc cover; do \
-	  if (cd dv/unit/srch && timeout 3600 sby -f -d $(CURDIR)/$(SRCH_BUILD)/formal/$$task \
-	    gal_srch.sby $$task) > $(SRCH_BUILD)/formal/$$task.txt 2>&1 && \
+	  if (cd dv/unit/srch && sby --dumpcfg gal_srch.sby $$task | \
+	    sed 's/^read_slang /read_slang $(SRCH_FORMAL_DEFINES) /' | \
+	    timeout 3600 sby -f -d $(CURDIR)/$(SRCH_BUILD)/formal/$$task) \
+	    > $(SRCH_BUILD)/formal/$$task.txt 2>&1 && \
 	    grep -q "DONE (PASS" $(SRCH_BUILD)/formal/$$task.txt; then \
 	    echo "TEST srch_formal_$$task PASS"; \
 	  else \

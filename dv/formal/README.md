@@ -46,11 +46,11 @@ them.
 | `host:dispatch` | BMC, 16 | abc bmc3 | a fetch is granted only to an enabled, non-aborting, non-empty ring with no lower eligible ring, and each engine takes at most one job a cycle, only with RUN set and FATAL clear, from a ring holding a job for that engine with no lower ring holding one |
 | `host:completion` | BMC, 16 | abc bmc3 | CPL_HEAD and CPL_TAIL stay below the ring size, CPL_TAIL moves only by one with wrap or to 0 on a CPL_SIZE write, and no record is requested while the completion ring is full |
 | `host:cover` | cover, 16 | smtbmc yices | a dispatch, a ring head wrapping from 1 to 0, and the writer waiting on a full completion ring are reached |
-| `srch:held` | BMC, 24 | abc bmc3 | every gal_srch output stays valid and unchanged until taken |
-| `srch:buffers` | BMC, 24 | abc bmc3 | an idle gal_srch holds no buffer pair, code request or engine start, a buffer is filled or built only while neither the engine nor another fill or build holds it, and the engine starts only on a filled and built buffer of the same tag and is aborted only while running |
+| `srch:held` | BMC, 27 | abc bmc3 | every gal_srch output, each engine's start included, stays valid and unchanged until taken |
+| `srch:buffers` | BMC, 27 | abc bmc3 | an idle gal_srch holds no buffer pair, code request or engine start, a pair is filled or built only while neither its engine nor another fill or build holds it, each engine starts only on a filled and built pair of its own with the same tag and is aborted only while running, and a number is assigned only while the verdict store has room |
 | `srch:jobs` | k-induction, 3 | smtbmc yices | a done is given only for an open job, and at most `SrchJobSlots` + 1 jobs are open, with three helper invariants: the open jobs are `job_count_q` plus a pending done, `job_count_q` stays within `SrchJobSlots` and below it while `srch_host_job_ready` is set, and the valid job slots are exactly the `job_count_q` slots from `job_head_q`, which is `job_count_q` behind `job_tail_q` |
-| `srch:writes` | BMC, 24 | abc bmc3 | no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
-| `srch:cover` | cover, 26 | smtbmc boolector | a job that completes with one hit is reached |
+| `srch:writes` | BMC, 27 | abc bmc3 | no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
+| `srch:cover` | cover, 28 | smtbmc boolector | a job that completes with one hit is reached |
 | `srch_store:order` | k-induction, 4 | smtbmc yices | every assigned number leaves the verdict store once, committed or discarded, in number order, a committed number has its verdict and is not dropped, aborted or of a job whose stop was seen, a discarded number has its verdict and is dropped, aborted or of a stopped job, a number with its verdict leaves within two cycles unless the hit logic holds the output register, the room flag is set exactly while fewer than 8 entries are in use, and the busy flag of a job is set exactly while the store holds one of its numbers, with helper invariants tying each entry to the number it holds |
 | `srch_store:order_e1` | k-induction, 4 | smtbmc yices | the properties of `srch_store:order` with one engine (`GAL_ENGINE_COUNT=1`) |
 | `srch_store:cover` | cover, 24 | smtbmc yices | a full store with a verdict held in the output register, a stop that discards the number about to be presented, and a commit with all 8 entries in use behind it are reached |
@@ -240,9 +240,9 @@ once. At depth 11 neither task finished in 420 s, and abc pdr left the
 release task undecided after 500 s, so both stay bounded. In gal_host, a
 descriptor is dispatched at cycle 15, after the register writes that enable
 a ring, set its tail and set RUN, and the completion writer waits on a full
-ring at cycle 12. In gal_srch, a job completes with one hit at step 24, a
-cycle later than when the stand-in engine sent the verdict without an end
-event before it, so the cover task looks 26 steps deep.
+ring at cycle 12. In gal_srch, a job completes with one hit at step 26,
+because its verdict passes the two registers of the verdict store, so the
+cover task looks 28 steps deep and the BMC tasks 27.
 
 ## Environment
 
