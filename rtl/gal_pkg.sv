@@ -20,7 +20,7 @@ package gal_pkg;
   `define GAL_FG_WIDTH 64
 `endif
 `ifndef GAL_ENGINE_COUNT
-  `define GAL_ENGINE_COUNT 1
+  `define GAL_ENGINE_COUNT 2
 `endif
   localparam int unsigned DecLogNMin = 5;
   localparam int unsigned DecLogNMax = `GAL_DEC_LOG_N_MAX;
