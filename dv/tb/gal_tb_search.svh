@@ -247,7 +247,25 @@
     endcase
   endfunction
 
-  // 40 hypotheses, 4 carrying a dci
+  // fnv-1a over a benchmark's candidate list, threshold and llr region
+  function automatic int unsigned bench_fingerprint(region_t region, cand_t cands[$],
+                                                    int threshold);
+    int unsigned hash = 32'h811C9DC5;
+    foreach (cands[c]) begin
+      hash = (hash ^ 32'(cands[c].start)) * 32'h0100_0193;
+      hash = (hash ^ 32'(cands[c].agg_level)) * 32'h0100_0193;
+    end
+    hash = (hash ^ 32'(threshold)) * 32'h0100_0193;
+    for (int i = 0; i < region.cce_count * CceBytes; i++) begin
+      hash = (hash ^ 32'(mem_read8(region.base + addr_t'(i)))) * 32'h0100_0193;
+    end
+    return hash;
+  endfunction
+
+  int bench_runs = 0;
+
+  // 40 hypotheses, 4 carrying a dci. Under +BENCH_RESEED=<n> each run draws its stimulus from
+  // seed n plus its place in the test, so that builds of different timing get the same benchmark
   task automatic bench_run(string bus_name, int threshold, output longint unsigned cycles);
     region_t region;
     cand_t cands[$];
@@ -258,6 +276,11 @@
     int first = cpl_seen.size();
     int first_verdict = hyp_times.size();
     real verdict_sum = 0.0;
+    int reseed;
+    int unsigned fingerprint;
+    int found = 0;
+    if ($value$plusargs("BENCH_RESEED=%d", reseed)) void'($urandom(reseed + bench_runs));
+    bench_runs++;
     region = region_noise(160);
     rnti = srch_dci[0].rnti;
 
@@ -278,8 +301,26 @@
     end
     param = srch_param(40, 0, 3, 2, rnti);
     param.threshold = threshold;
+    fingerprint = bench_fingerprint(region, cands, threshold);
     submit_search(0, region, cands, param, job);
     host_drain(400_000);
+
+    // the planted dcis among the hit records written
+    begin
+      int at = cpl_find(job.tag);
+      if (at >= 0) begin
+        for (int h = 0; h < int'(cpl_seen[at].hit_count); h++) begin
+          gal_hit_t hit = hit_load(job.data_lo + addr_t'(h * HitBytes));
+          foreach (dci_cands[i]) begin
+            if (hit.start_cce == 8'(dci_cands[i].start) &&
+                hit.agg_level == 8'(dci_cands[i].agg_level) && hit.a_len == 8'd40 &&
+                hit.rnti == srch_dci_rnti(i) && hit.payload == srch_dci[i].payload) begin
+              found++;
+            end
+          end
+        end
+      end
+    end
 
     // every planted dci found with its size and rnti, and nothing else
     begin
@@ -313,6 +354,11 @@
     end
     expect_true($sformatf("search within 36000 cycles (%0d, memory %s)", cycles, bus_name),
                 cycles != 0 && cycles <= 36000);
+    expect_equal("planted dcis found with their size and rnti in the hit records written", found,
+                 4);
+    note($sformatf("bench figure: memory %s threshold 0x%08h engines %0d cycles %0d dci found %0d of 4 fingerprint %08h",
+                   (bus_cfg.read_latency_max == 1 && bus_cfg.r_valid_pct == 100) ? "ideal" : "random",
+                   threshold, EngineCount, cycles, found, fingerprint));
   endtask
 
   task automatic test_search_bench(int threshold);

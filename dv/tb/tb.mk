@@ -68,7 +68,8 @@ TB_CASE_FILES += $(TB_CASES)/gate_smoke_decode.txt $(TB_CASES)/gate_smoke_encode
 
 TEST_TARGETS += test-top
 
-.PHONY: tb-build tb-ready test-top test-top-3000 test-top-noise test-top-search-noise tb-cases
+.PHONY: tb-build tb-ready test-top test-top-3000 test-top-noise test-top-search-noise \
+  test-top-search-engines tb-cases
 
 tb-build: $(TB_BIN)
 
@@ -264,3 +265,22 @@ SEARCH_NOISE_HYPS ?= 200
 
 test-top-search-noise: tb-ready
 	$(call tb_run,search_noise_time,+SEARCH_NOISE_HYPS=$(SEARCH_NOISE_HYPS))
+
+# search_bench at threshold 0 in this build and in the one-engine build, each built in its own
+# folder. Both runs reseed the stimulus of each benchmark run from BENCH_RESEED, because the
+# random stream otherwise follows the RTL's timing and the second run of each would differ
+ENGINE1_BUILD ?= $(BUILD)/builds/engine1
+BENCH_RESEED ?= 101
+BENCH_ARGS = +TEST=search_bench +SEED=$(TB_SEED) +verilator+seed+$(TB_SEED) \
+  +verilator+rand+reset+2 +BENCH_RESEED=$(BENCH_RESEED)
+
+test-top-search-engines: tb-ready
+	@$(MAKE) --no-print-directory tb-ready LAYOUT_BUILD=engine1 BUILD=$(ENGINE1_BUILD)
+	@mkdir -p $(TB_DIR)/run
+	@$(TB_BIN) $(BENCH_ARGS) +CASES=$(TB_CASES) > $(TB_DIR)/run/search_bench_shipped.txt 2>&1 & \
+	  $(ENGINE1_BUILD)/tb/obj/Vgal_tb $(BENCH_ARGS) +CASES=$(ENGINE1_BUILD)/tb/cases \
+	  > $(TB_DIR)/run/search_bench_engine1.txt 2>&1 & wait
+	@grep -h "bench figure\|ERROR" $(TB_DIR)/run/search_bench_shipped.txt \
+	  $(TB_DIR)/run/search_bench_engine1.txt | head -20 || true
+	python3 dv/py/search_engines.py $(TB_DIR)/run/search_bench_shipped.txt \
+	  $(TB_DIR)/run/search_bench_engine1.txt
