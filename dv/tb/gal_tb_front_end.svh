@@ -228,7 +228,7 @@
                         job);
       while (start_cycle == 0 && cycle - submit_cycle < 20000) begin
         @(negedge clk);
-        if (u_dut.srch_tree_start_valid) start_cycle = cycle;
+        if (probe_start_valid != '0) start_cycle = cycle;
       end
       host_drain(100_000);
 

@@ -1,15 +1,36 @@
-  // hypothesis periods of the list engine in search jobs
+  // hypothesis periods of the list engines in search jobs
   localparam int SearchShareMax = 45;
   localparam int SearchTimeRnti = 17921;
   localparam real SearchDciMarginDb = 4.0;
 
+  // engine side of gal_srch. The nets are read into vectors so that the scalar nets of a
+  // one-engine top fit as well as the per-engine ones
+  logic [EngineCount-1:0] probe_start_valid;
+  logic [EngineCount-1:0] probe_start_ready;
+  gal_engine_start_t [EngineCount-1:0] probe_start;
+  logic [EngineCount-1:0] probe_end_valid;
+  logic [EngineCount-1:0] probe_verdict_valid;
+  logic [EngineCount-1:0] probe_verdict_ready;
+  gal_verdict_t [EngineCount-1:0] probe_verdict;
+
+  assign probe_start_valid = u_dut.srch_tree_start_valid;
+  assign probe_start_ready = u_dut.tree_srch_start_ready;
+  assign probe_start = u_dut.srch_tree_start;
+  assign probe_end_valid = u_dut.tree_srch_end_valid;
+  assign probe_verdict_valid = u_dut.crc_srch_verdict_valid;
+  assign probe_verdict_ready = u_dut.srch_crc_verdict_ready;
+  assign probe_verdict = u_dut.crc_srch_verdict;
+
   typedef struct {
     int tag;
+    int engine;
+    int order;
     longint unsigned start_cycle;
     longint unsigned front_cycle;
     longint unsigned filled_cycle;
     longint unsigned built_cycle;
     longint unsigned end_cycle;
+    longint unsigned ready_cycle;
     longint unsigned verdict_cycle;
     gal_verdict_t verdict;
   } srch_hyp_t;
@@ -21,15 +42,20 @@
     int n;
   } hyp_expect_t;
 
-  // one entry per engine start, in start order. The front cycle is the last filled or built
-  // handshake of the start's tag since that tag's previous start, 0 when there was none, and the
-  // filled and built cycles are those two handshakes apart.
+  // One entry per engine start, in start order. The order is the hypothesis's place among the
+  // fill requests since reset, which is its assignment order. The front cycle is the last filled
+  // or built handshake of the start's tag since that tag's previous start, 0 when there was none,
+  // and the filled and built cycles are those two handshakes apart. The ready cycle is the first
+  // cycle from the decode's end in which its engine can take a start.
   srch_hyp_t srch_hyps[$];
   longint unsigned srch_front_cycle[int];
   longint unsigned srch_filled_cycle[int];
   longint unsigned srch_built_cycle[int];
-  int srch_end_next;
-  int srch_verdict_next;
+  int srch_order[int];
+  int srch_orders;
+  int srch_end_wait[EngineCount][$];
+  int srch_verdict_wait[EngineCount][$];
+  int srch_ready_wait[EngineCount];
   int srch_probe_errors;
 
   always @(posedge clk) begin
@@ -38,10 +64,18 @@
       srch_front_cycle.delete();
       srch_filled_cycle.delete();
       srch_built_cycle.delete();
-      srch_end_next = 0;
-      srch_verdict_next = 0;
+      srch_order.delete();
+      srch_orders = 0;
+      for (int e = 0; e < EngineCount; e++) begin
+        srch_end_wait[e].delete();
+        srch_verdict_wait[e].delete();
+        srch_ready_wait[e] = -1;
+      end
       srch_probe_errors = 0;
     end else begin
+      if (u_dut.srch_rrec_fill_valid && u_dut.rrec_srch_fill_ready) begin
+        srch_order[int'(u_dut.srch_rrec_fill.tag)] = srch_orders++;
+      end
       if (u_dut.rrec_srch_filled_valid && u_dut.srch_rrec_filled_ready) begin
         srch_front_cycle[int'(u_dut.rrec_srch_filled.tag)] = cycle;
         srch_filled_cycle[int'(u_dut.rrec_srch_filled.tag)] = cycle;
@@ -50,54 +84,79 @@
         srch_front_cycle[int'(u_dut.cons_srch_built.tag)] = cycle;
         srch_built_cycle[int'(u_dut.cons_srch_built.tag)] = cycle;
       end
-      if (u_dut.srch_tree_start_valid && u_dut.tree_srch_start_ready) begin
-        srch_hyp_t hyp;
-        hyp = '{default: 0};
-        hyp.tag = int'(u_dut.srch_tree_start.tag);
-        hyp.start_cycle = cycle;
-        if (srch_front_cycle.exists(hyp.tag)) begin
-          hyp.front_cycle = srch_front_cycle[hyp.tag];
-          srch_front_cycle.delete(hyp.tag);
+      for (int e = 0; e < EngineCount; e++) begin
+        if (probe_end_valid[e]) begin
+          if (srch_end_wait[e].size() != 0) begin
+            srch_ready_wait[e] = srch_end_wait[e].pop_front();
+            srch_hyps[srch_ready_wait[e]].end_cycle = cycle;
+          end else begin
+            srch_probe_errors++;
+          end
         end
-        if (srch_filled_cycle.exists(hyp.tag)) begin
-          hyp.filled_cycle = srch_filled_cycle[hyp.tag];
-          srch_filled_cycle.delete(hyp.tag);
+        if (probe_start_ready[e] && srch_ready_wait[e] >= 0) begin
+          srch_hyps[srch_ready_wait[e]].ready_cycle = cycle;
+          srch_ready_wait[e] = -1;
         end
-        if (srch_built_cycle.exists(hyp.tag)) begin
-          hyp.built_cycle = srch_built_cycle[hyp.tag];
-          srch_built_cycle.delete(hyp.tag);
+        if (probe_start_valid[e] && probe_start_ready[e]) begin
+          srch_hyp_t hyp;
+          hyp = '{default: 0};
+          hyp.tag = int'(probe_start[e].tag);
+          hyp.engine = e;
+          hyp.start_cycle = cycle;
+          if (srch_order.exists(hyp.tag)) begin
+            hyp.order = srch_order[hyp.tag];
+            srch_order.delete(hyp.tag);
+          end else begin
+            hyp.order = -1;
+            srch_probe_errors++;
+          end
+          if (srch_front_cycle.exists(hyp.tag)) begin
+            hyp.front_cycle = srch_front_cycle[hyp.tag];
+            srch_front_cycle.delete(hyp.tag);
+          end
+          if (srch_filled_cycle.exists(hyp.tag)) begin
+            hyp.filled_cycle = srch_filled_cycle[hyp.tag];
+            srch_filled_cycle.delete(hyp.tag);
+          end
+          if (srch_built_cycle.exists(hyp.tag)) begin
+            hyp.built_cycle = srch_built_cycle[hyp.tag];
+            srch_built_cycle.delete(hyp.tag);
+          end
+          srch_hyps.push_back(hyp);
+          srch_end_wait[e].push_back(srch_hyps.size() - 1);
+          srch_verdict_wait[e].push_back(srch_hyps.size() - 1);
         end
-        srch_hyps.push_back(hyp);
-      end
-      if (u_dut.tree_crc_end_valid) begin
-        if (srch_end_next < srch_hyps.size()) begin
-          srch_hyps[srch_end_next].end_cycle = cycle;
-          srch_end_next++;
-        end else begin
-          srch_probe_errors++;
-        end
-      end
-      if (u_dut.crc_srch_verdict_valid && u_dut.srch_crc_verdict_ready) begin
-        if (srch_verdict_next < srch_hyps.size() &&
-            srch_hyps[srch_verdict_next].tag == int'(u_dut.crc_srch_verdict.tag)) begin
-          srch_hyps[srch_verdict_next].verdict_cycle = cycle;
-          srch_hyps[srch_verdict_next].verdict = u_dut.crc_srch_verdict;
-          srch_verdict_next++;
-        end else begin
-          srch_probe_errors++;
+        if (probe_verdict_valid[e] && probe_verdict_ready[e]) begin
+          if (srch_verdict_wait[e].size() != 0 &&
+              srch_hyps[srch_verdict_wait[e][0]].tag == int'(probe_verdict[e].tag)) begin
+            srch_hyps[srch_verdict_wait[e][0]].verdict_cycle = cycle;
+            srch_hyps[srch_verdict_wait[e][0]].verdict = probe_verdict[e];
+            void'(srch_verdict_wait[e].pop_front());
+          end else begin
+            srch_probe_errors++;
+          end
         end
       end
     end
   end
 
-  // the engine's verdicts of one job against the model, hypothesis by hypothesis
+  // the starts of one job in assignment order
+  function automatic void job_order(int first, ref int order[$]);
+    order.delete();
+    for (int h = first; h < srch_hyps.size(); h++) order.push_back(h);
+    order.sort() with (srch_hyps[item].order);
+  endfunction
+
+  // the engines' verdicts of one job against the model, hypothesis by hypothesis
   function automatic void check_verdicts(string who, int first, hyp_expect_t expected[$]);
     int seen = srch_hyps.size() - first;
-    expect_equal({who, ": probe errors (an end or verdict without its start)"},
+    int order[$];
+    expect_equal({who, ": probe errors (a start without its fill, an end or verdict without its start)"},
                  srch_probe_errors, 0);
     expect_equal({who, ": engine starts"}, seen, expected.size());
+    job_order(first, order);
     for (int h = 0; h < expected.size() && h < seen; h++) begin
-      srch_hyp_t hyp = srch_hyps[first + h];
+      srch_hyp_t hyp = srch_hyps[order[h]];
       dec_expect_t model = expected[h].expected;
       string line = $sformatf("%s hypothesis %0d", who, h);
       expect_true({line, ": end and verdict seen"}, hyp.end_cycle != 0 && hyp.verdict_cycle != 0);
@@ -168,6 +227,16 @@
     longint unsigned sched_wait_first;
     int sched_waits;
     int handoffs_missing;
+    int ready_missing;
+    int engine_hyps[EngineCount];
+    real engine_busy_sum[EngineCount];
+    longint unsigned engine_busy_max[EngineCount];
+    longint unsigned engine_ready_wait[EngineCount];
+    int engine_ready_waits[EngineCount];
+    int engine_gaps[EngineCount];
+    longint unsigned engine_sched_wait[EngineCount];
+    longint unsigned engine_sched_wait_first[EngineCount];
+    int engine_sched_waits[EngineCount];
   } time_sum_t;
 
   function automatic longint unsigned clamp_span(longint signed lo, longint signed hi,
@@ -176,33 +245,62 @@
     return (top > lo) ? longint'(top - lo) : 0;
   endfunction
 
-  // Cycles in which the engine is idle after the previous end, the hypothesis's llrs are filled
+  // the start before h on the same engine, -1 when there is none
+  function automatic int engine_prev(int h);
+    for (int p = h - 1; p >= 0; p--) begin
+      if (srch_hyps[p].engine == srch_hyps[h].engine) return p;
+    end
+    return -1;
+  endfunction
+
+  // the next start after h on the same engine and before limit, -1 when there is none
+  function automatic int engine_next(int h, int limit);
+    for (int n = h + 1; n < limit && n < srch_hyps.size(); n++) begin
+      if (srch_hyps[n].engine == srch_hyps[h].engine) return n;
+    end
+    return -1;
+  endfunction
+
+  // Cycles in which the engine is idle after its previous end, the hypothesis's llrs are filled
   // and its schedule is not built. A handshake counts from the cycle after it, because the start
   // can follow it no earlier.
   function automatic longint unsigned sched_wait(int h);
-    longint unsigned idle_after = (h > 0) ? srch_hyps[h-1].end_cycle : 0;
+    int prev = engine_prev(h);
+    longint unsigned idle_after = (prev >= 0) ? srch_hyps[prev].end_cycle : 0;
     longint unsigned filled = srch_hyps[h].filled_cycle;
     longint unsigned after = (filled > idle_after) ? filled : idle_after;
     return clamp_span(after, srch_hyps[h].built_cycle, srch_hyps[h].start_cycle - 1);
   endfunction
 
-  // periods of one job's hypotheses: start to the next start, the last one start to verdict
+  // Periods of one job's hypotheses on each engine: start to the engine's next start, the last
+  // one start to verdict. The busy time runs from a start to the cycle its engine can take the
+  // next start, so it leaves out the engine's waits for the front end.
   function automatic void job_periods(int first, int count, ref time_sum_t sum);
     for (int h = first; h < first + count && h < srch_hyps.size(); h++) begin
+      int e = srch_hyps[h].engine;
+      int next_h = engine_next(h, first + count);
       longint unsigned period;
       if (srch_hyps[h].filled_cycle == 0 || srch_hyps[h].built_cycle == 0) begin
         sum.handoffs_missing++;
       end else begin
         longint unsigned wait_cycles = sched_wait(h);
         sum.sched_wait += wait_cycles;
-        if (h == first) sum.sched_wait_first += wait_cycles;
-        if (wait_cycles != 0) sum.sched_waits++;
+        sum.engine_sched_wait[e] += wait_cycles;
+        if (h == first || engine_prev(h) < first) begin
+          sum.sched_wait_first += wait_cycles;
+          sum.engine_sched_wait_first[e] += wait_cycles;
+        end
+        if (wait_cycles != 0) begin
+          sum.sched_waits++;
+          sum.engine_sched_waits[e]++;
+        end
       end
-      if (h + 1 < first + count && h + 1 < srch_hyps.size()) begin
-        srch_hyp_t next = srch_hyps[h + 1];
+      if (next_h >= 0) begin
+        srch_hyp_t next = srch_hyps[next_h];
         period = next.start_cycle - srch_hyps[h].start_cycle;
         sum.gap_sum += real'(next.start_cycle) - real'(srch_hyps[h].end_cycle);
         sum.gaps++;
+        sum.engine_gaps[e]++;
         if (next.front_cycle != 0) begin
           longint unsigned after_end = clamp_span(srch_hyps[h].end_cycle, next.front_cycle,
                                                   next.start_cycle);
@@ -211,11 +309,23 @@
                                                next.start_cycle);
           if (after_end != 0) sum.waits++;
         end
+        if (srch_hyps[h].ready_cycle != 0 && next.start_cycle > srch_hyps[h].ready_cycle) begin
+          sum.engine_ready_wait[e] += next.start_cycle - srch_hyps[h].ready_cycle;
+          sum.engine_ready_waits[e]++;
+        end
       end else begin
         period = srch_hyps[h].verdict_cycle - srch_hyps[h].start_cycle;
       end
       sum.period_sum += real'(period);
       if (period > sum.period_max) sum.period_max = period;
+      if (srch_hyps[h].ready_cycle == 0) begin
+        sum.ready_missing++;
+      end else begin
+        longint unsigned busy = srch_hyps[h].ready_cycle - srch_hyps[h].start_cycle;
+        sum.engine_hyps[e]++;
+        sum.engine_busy_sum[e] += real'(busy);
+        if (busy > sum.engine_busy_max[e]) sum.engine_busy_max[e] = busy;
+      end
     end
   endfunction
 
@@ -231,15 +341,17 @@
 
   // one line a hypothesis under +SEARCH_TIME_TRACE, to compare runs and builds
   function automatic void trace_hyps(string who, region_t region, cand_t cands[$], int first);
+    int order[$];
     if (!$test$plusargs("SEARCH_TIME_TRACE")) return;
+    job_order(first, order);
     foreach (cands[c]) begin
       srch_hyp_t hyp;
-      if (first + c >= srch_hyps.size()) break;
-      hyp = srch_hyps[first + c];
-      note($sformatf("trace %s cand %0d cce %0d llr %08h start %0d filled %0d built %0d end %0d verdict %0d hit %0d metric %0d",
-                     who, c, cands[c].start, cand_hash(region, cands[c]), hyp.start_cycle,
-                     hyp.filled_cycle, hyp.built_cycle, hyp.end_cycle, hyp.verdict_cycle,
-                     hyp.verdict.hit, hyp.verdict.abs_metric));
+      if (c >= order.size()) break;
+      hyp = srch_hyps[order[c]];
+      note($sformatf("trace %s cand %0d cce %0d llr %08h engine %0d start %0d filled %0d built %0d end %0d ready %0d verdict %0d hit %0d metric %0d",
+                     who, c, cands[c].start, cand_hash(region, cands[c]), hyp.engine,
+                     hyp.start_cycle, hyp.filled_cycle, hyp.built_cycle, hyp.end_cycle,
+                     hyp.ready_cycle, hyp.verdict_cycle, hyp.verdict.hit, hyp.verdict.abs_metric));
     end
   endfunction
 
@@ -324,6 +436,11 @@
                      (sum.gaps != 0) ? sum.gap_sum / real'(sum.gaps) : 0.0);
   endfunction
 
+  function automatic real busy_mean(time_sum_t sum, int engine);
+    return (sum.engine_hyps[engine] != 0) ?
+        sum.engine_busy_sum[engine] / real'(sum.engine_hyps[engine]) : 0.0;
+  endfunction
+
   // noise-only hypotheses against dci hypotheses of the same code, both in search jobs
   task automatic test_search_noise_time();
     int levels[3] = '{4, 8, 16};
@@ -333,8 +450,8 @@
     watchdog_raise(longint'(hyps) * 3 * 2 * 4000 + 1_000_000);
     search_start(1'b0);
     void'(load_decode_cases("search_noise.txt"));
-    note($sformatf("abandonment threshold 0x%08h, a=40 L=8, one rnti, %0d noise and %0d dci hypotheses per level, dci at the 1%% point + %0.1f db",
-                   AbandonDefault, hyps, hyps, SearchDciMarginDb));
+    note($sformatf("abandonment threshold 0x%08h, a=40 L=8, one rnti, %0d noise and %0d dci hypotheses per level, dci at the 1%% point + %0.1f db, %0d engines",
+                   AbandonDefault, hyps, hyps, SearchDciMarginDb, EngineCount));
     foreach (levels[k]) begin
       time_sum_t noise;
       time_sum_t full;
@@ -366,6 +483,9 @@
         real share = 100.0 * noise_mean / full_mean;
         real record_share = 100.0 * (noise.record_sum / real'(noise.hyps)) /
             (full.record_sum / real'(full.hyps));
+        real full_busy_sum = 0.0;
+        int full_busy_hyps = 0;
+        real full_busy;
         note($sformatf("search noise time al %0d e=%0d: %0.1f%% of a dci hypothesis, engine start to next start (noise mean %0.1f, max %0d, dci mean %0.1f, max %0d cycles, %0d hypotheses each in %0d jobs)",
                        levels[k], e, share, noise_mean, noise.period_max, full_mean,
                        full.period_max, hyps, noise.jobs));
@@ -378,18 +498,91 @@
         note({"  engine waits for a schedule, dci: ", sched_text(full)});
         expect_equal($sformatf("al %0d: hypotheses started without a filled and a built handshake",
                                levels[k]), noise.handoffs_missing + full.handoffs_missing, 0);
+        expect_equal($sformatf("al %0d: decodes whose engine was never seen ready after their end",
+                               levels[k]), noise.ready_missing + full.ready_missing, 0);
         // a job's first hypothesis has no decode ahead of it to hide its build behind
         expect_equal($sformatf("al %0d: cycles the engine waits for a schedule behind a decode",
                                levels[k]), noise.sched_wait - noise.sched_wait_first, 64'(0));
         note($sformatf("  model: %0d of %0d noise hypotheses ended by flags, %0d abandoned, mean %0.1f%% of positions decided",
                        noise.flagged, noise.hyps, noise.abandoned,
                        100.0 * noise.decided_sum / real'(noise.hyps)));
-        expect_true($sformatf("search noise time al %0d %0.1f%% within %0d%%", levels[k], share,
-                              SearchShareMax), share <= real'(SearchShareMax));
+
+        // per engine, start to the cycle the engine can take its next start, so that the
+        // engine's waits for the shared front end are reported beside it and not counted
+        for (int engine = 0; engine < EngineCount; engine++) begin
+          full_busy_sum += full.engine_busy_sum[engine];
+          full_busy_hyps += full.engine_hyps[engine];
+        end
+        full_busy = (full_busy_hyps != 0) ? full_busy_sum / real'(full_busy_hyps) : 0.0;
+        for (int engine = 0; engine < EngineCount; engine++) begin
+          real engine_share = (full_busy != 0.0) ? 100.0 * busy_mean(noise, engine) / full_busy : 0.0;
+          note($sformatf("search noise time al %0d engine %0d: %0.1f%% of a full decode, start to the cycle the engine can take its next start (noise mean %0.1f, max %0d over %0d hypotheses, full decode mean %0.1f over %0d dci hypotheses of both engines)",
+                         levels[k], engine, engine_share, busy_mean(noise, engine),
+                         noise.engine_busy_max[engine], noise.engine_hyps[engine], full_busy,
+                         full_busy_hyps));
+          note($sformatf("  engine %0d waits for the front end, not counted: noise %0d cycles over %0d of %0d gaps, dci %0d cycles over %0d of %0d gaps",
+                         engine, noise.engine_ready_wait[engine], noise.engine_ready_waits[engine],
+                         noise.engine_gaps[engine], full.engine_ready_wait[engine],
+                         full.engine_ready_waits[engine], full.engine_gaps[engine]));
+          note($sformatf("  engine %0d waits for a schedule: noise %0d cycles over %0d hypotheses, %0d of them before its first hypothesis of a job, dci %0d cycles",
+                         engine, noise.engine_sched_wait[engine], noise.engine_sched_waits[engine],
+                         noise.engine_sched_wait_first[engine], full.engine_sched_wait[engine]));
+          expect_true($sformatf("al %0d engine %0d: noise and dci hypotheses decoded", levels[k],
+                                engine),
+                      noise.engine_hyps[engine] != 0 && full_busy_hyps != 0);
+          expect_true($sformatf("search noise time al %0d engine %0d %0.1f%% within %0d%%",
+                                levels[k], engine, engine_share, SearchShareMax),
+                      noise.engine_hyps[engine] != 0 && full_busy_hyps != 0 &&
+                      engine_share <= real'(SearchShareMax));
+        end
       end
     end
     expect_idle(5000);
   endtask
+
+  // rebuilds and schedule waits of the builds recorded from entry first on, and of the starts
+  // from start first on
+  function automatic void reuse_report(string who, int first, int first_start);
+    int rebuilds = 0;
+    int reuses = 0;
+    longint unsigned rebuild_min = 0;
+    longint unsigned rebuild_max = 0;
+    longint unsigned reuse_min = 0;
+    longint unsigned reuse_max = 0;
+    int pair_builds[PairCount];
+    string pairs = "";
+    time_sum_t sum;
+    sum = '{default: 0};
+    foreach (pair_builds[p]) pair_builds[p] = 0;
+    for (int h = first; h < front_hyps.size(); h++) begin
+      longint unsigned answer;
+      int pair = front_hyps[h].pair;
+      if (front_hyps[h].build_taken_cycle == 0 || front_hyps[h].built_cycle == 0) begin
+        fail($sformatf("%s: build of tag %0d not taken or not answered", who, front_hyps[h].tag));
+        continue;
+      end
+      answer = front_hyps[h].built_cycle - front_hyps[h].build_taken_cycle;
+      if (pair >= 0 && pair < PairCount) pair_builds[pair]++;
+      if (front_hyps[h].rule_reuse) begin
+        reuses++;
+        if (reuse_min == 0 || answer < reuse_min) reuse_min = answer;
+        if (answer > reuse_max) reuse_max = answer;
+      end else begin
+        rebuilds++;
+        if (rebuild_min == 0 || answer < rebuild_min) rebuild_min = answer;
+        if (answer > rebuild_max) rebuild_max = answer;
+      end
+    end
+    foreach (pair_builds[p]) pairs = {pairs, $sformatf(" %0d", pair_builds[p])};
+    note($sformatf("%s: %0d schedule rebuilds (answered %0d to %0d cycles after being taken) and %0d reuses of the code its pair holds (answered %0d to %0d cycles after), builds per pair%s",
+                   who, rebuilds, rebuild_min, rebuild_max, reuses, reuse_min, reuse_max, pairs));
+    job_periods(first_start, srch_hyps.size() - first_start, sum);
+    for (int engine = 0; engine < EngineCount; engine++) begin
+      note($sformatf("%s: engine %0d waits for a schedule %0d cycles over %0d of %0d hypotheses, %0d of the cycles before its first hypothesis of the job",
+                     who, engine, sum.engine_sched_wait[engine], sum.engine_sched_waits[engine],
+                     sum.engine_hyps[engine], sum.engine_sched_wait_first[engine]));
+    end
+  endfunction
 
   // same-code hypotheses next to hypotheses of another payload size or length, each against
   // the model, so that a schedule kept from the wrong code shows
@@ -406,6 +599,10 @@
   localparam int ReusePlanted[ReuseJobs][ReuseCands] = '{'{40, 40, 100}, '{40, 57, 40},
                                                          '{40, 40, 40}};
 
+  // a longer two-size search, sizes 40 and 57 at al 4, with a dci of either size on every
+  // other candidate
+  localparam int ReuseTwoSizeCands = 8;
+
   task automatic test_search_schedule_reuse();
     search_start(1'b1);
     srch_load("search_dci.txt");
@@ -419,6 +616,7 @@
       string codes = "";
       job_t job;
       int first = srch_hyps.size();
+      int first_build = front_hyps.size();
       string who = $sformatf("reuse job %0d", j);
       param = srch_param(ReuseSizes[j][0], ReuseSizes[j][1], 3, RntiMax, srch_dci[0].rnti);
       param.threshold = ReuseThresholds[j];
@@ -451,6 +649,38 @@
       foreach (cands[c]) begin
         if (picks[c] >= 0) check_planted(who, job, c, cands[c], srch_dci[picks[c]]);
       end
+      reuse_report(who, first_build, first);
+    end
+
+    begin
+      region_t region = region_noise(4 * ReuseTwoSizeCands);
+      srch_param_t param;
+      cand_t cands[$];
+      hyp_expect_t expected[$];
+      int picks[$];
+      int sizes[2] = '{40, 57};
+      job_t job;
+      int first = srch_hyps.size();
+      int first_build = front_hyps.size();
+      string who = "two-size reuse job";
+      param = srch_param(sizes[0], sizes[1], 3, RntiMax, srch_dci[0].rnti);
+      param.threshold = AbandonDefault;
+      for (int c = 0; c < ReuseTwoSizeCands; c++) begin
+        cands.push_back(cand_t'{4 * c, 4});
+        picks.push_back((c % 2 == 0) ? srch_plant(region, cands[c], sizes[(c / 2) % 2], 4.0) : -1);
+      end
+      foreach (cands[c]) begin
+        foreach (sizes[s]) expected.push_back(hyp_model(region, cands[c], sizes[s], param));
+      end
+      submit_search(0, region, cands, param, job);
+      expect_equal({who, ": reference hits"}, srch_hits[job.case_index].size(),
+                   ReuseTwoSizeCands / 2);
+      host_drain(200_000);
+      check_verdicts(who, first, expected);
+      foreach (cands[c]) begin
+        if (picks[c] >= 0) check_planted(who, job, c, cands[c], srch_dci[picks[c]]);
+      end
+      reuse_report(who, first_build, first);
     end
     expect_idle(5000);
   endtask
