@@ -13,7 +13,7 @@ import sys
 SHARE_MAX = 60.0
 MEMORIES = ("ideal", "random")
 FIGURE_RE = re.compile(
-    r"bench figure: memory (\w+) threshold 0x([0-9a-f]+) engines (\d+) cycles (\d+) "
+    r"bench figure: memory\s+(\w+) threshold 0x([0-9a-f]+) engines (\d+) cycles (\d+) "
     r"dci found (\d+) of 4 fingerprint ([0-9a-f]+)$")
 
 
