@@ -114,6 +114,7 @@ stages still run.
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold |
 | `test-top-noise [NOISE_FRAMES=<n>]` | the top-level noise-time test with 200 noise frames per level unless given |
+| `test-top-search-engines [BENCH_RESEED=<n>]` | `search_bench` at threshold 0 in this build and in the build `engine1` (built in `build/builds/engine1`), with each benchmark run's stimulus drawn from `BENCH_RESEED` so that both builds run the same benchmark. It fails unless this build takes at most 60% of the one-engine cycles with both memory models and every planted DCI is found in both. It is not part of `test` or CI |
 | `synth [SYNTH_TOP=<module>] [LAYOUT_BUILD=<build>] [SYNTH_STAGES=0]` | synthesis and pre-placement timing at the slow corner of the whole design, of one unit or of one of gal_enc's parts, at full size or at a layout build, with slack, cells and area per unit and the list-step loop stage by stage unless `SYNTH_STAGES=0` |
 | `test-builds` | the unit tests of the layout units at their layout builds, not part of `test` or CI |
 | `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc` for a unit or a part of gal_enc, detailed routing onward from a kept global route, and the table row of a finished run |
@@ -163,6 +164,9 @@ of each step.
 | noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 46.8% (fail), 43.6% and 44.3% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level, no noise hit, every DCI found. With test seeds 2 and 3, run by hand, 42.0%, 43.2% and 43.3%, and 44.1%, 41.6% and 44.0%. The engine waited for the front end after 77 of 187 noise ends at level 16 (1,144 cycles in all) | `test-top-search-noise` |
 | cycles in which the engine waits for a schedule in that search (idle behind a decode, next hypothesis filled, its schedule not built) | none at levels 4, 8 and 16 | 7 cycles once at level 8 (fail), none at levels 4 and 16, and with test seeds 2 and 3 7 cycles once at level 4. A job's first hypothesis, which has no decode ahead of it, is not counted | `test-top-search-noise` |
 | the same, short run in CI | at most 45%, no schedule wait | 46.3% at level 4 and 45.9% at level 16 over 16 hypotheses per level (fail), 43.3% at level 8 | `test-top` (search_noise_time) |
+| noise-only mean decode time in a blind search per engine, from a start to the cycle the engine can take its next start (the engine's waits for the front end reported and not counted), against the full decode over all engines, one engine | at most 45% | 46.8% (fail), 43.6% and 42.6% at levels 4, 8 and 16 over 200 hypotheses of each kind, and 46.3% (fail), 43.4% and 44.3% in the short run | `test-top-search-noise`, `test-top` (search_noise_time) |
+| front end of each hypothesis of the search benchmark at threshold 0, from its assignment (the first of its gather, fill and build requests) to its pair filled and built, one engine, memory latency 1 | at most the gather's beats plus 40 cycles (67, 94 and 148 at levels 4, 8 and 16) | mean 81.2, 107.2 and 123.0, max 124, 124 and 123 cycles at levels 4, 8 and 16, with 10 of 18 hypotheses at level 4 and 11 of 13 at level 8 over (fail). With the random memory model, reported and not checked, max 124, 144 and 205 | `test-top` (front_end_time) |
+| schedule rebuilds and schedule waits in a two-size search (sizes 40 and 57 at level 4, 16 hypotheses), one engine | reported | 1 rebuild (answered 119 cycles after it was taken) and 15 reuses (2 cycles), no schedule wait | `test-top` (search_schedule_reuse) |
 | noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 38.8%, 39.1% and 42.9% at E = 432, 864 and 1,728 over 200 noise frames per level, no false hit | `test-top-noise` |
 | the same, short run in CI | at most 45% | under 45% at E = 432, 864 and 1,728 over 24 frames (pass) | `test-top` (noise_time) |
 | the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 45.9%, 45.0% and 37.5% (seed 1), 48.0%, 43.8% and 38.8% (seed 2), 40 frames each, against a full decode of 367 cycles | `test-engine` (noise) |
@@ -232,12 +236,18 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
 - The noise-only decode time in a blind search is close to its 45% limit
-  and depends on the noise frames drawn. `top.search_noise_time`, its short
-  CI form (16 hypotheses of each kind per level), gives 46.3% at level 4 and
-  45.9% at level 16 in the CI build of this tree (listed), and from 37.8% to
-  50.4% over test seeds 1 to 8. The 200-hypothesis run
-  (`test-top-search-noise`) gives 46.8% at level 4 with seed 1 and meets the
-  target at every level with seeds 2 and 3 (run by hand). At level 16 a noise decode is often
+  and depends on the noise frames drawn. `top.search_noise_time` checks, for
+  each engine, the time from a start to the cycle the engine can take its
+  next start, which leaves out the engine's waits for the front end. At one
+  engine its short CI form (16 hypotheses of each kind per level) gives
+  46.3% at level 4 (listed), 43.4% at level 8 and 44.3% at level 16, and the
+  200-hypothesis run (`test-top-search-noise`) gives 46.8%, 43.6% and 42.6%.
+  The start-to-next-start period that the test prints beside it gives 46.3%,
+  43.3% and 45.9% in the short form and 46.8%, 43.6% and 44.3% in the long
+  run, as in the one-engine release, and from 37.8% to 50.4% over test seeds
+  1 to 8 in the short form. With seeds 2 and 3 (run by hand) the long run's
+  start-to-next-start period meets the target at every level. At level 16 a
+  noise decode is often
   shorter than the gather of the next hypothesis (at least 108 beats for E =
   1,728), and with two buffer pairs the gather of a hypothesis can start no
   earlier than the end of the decode two places ahead of it. A third pair,
@@ -246,6 +256,14 @@ and `dv/formal/known_failures.txt`.
   noise decode (level 8 with seed 1, level 4 with seeds 2 and 3), where the test
   asks for none. An earlier tree gave none at every level. The cause has not
   been traced.
+- `top.front_end_time` (listed) fails at one engine. A hypothesis whose
+  pair must rebuild its schedule is loaded 109 to 124 cycles after its
+  assignment, because gal_cons answers a build about 110 cycles after it is
+  taken, while the budget is the gather's beats plus 40 cycles, 67 at level
+  4 and 94 at level 8. Level 16 meets it (at most 123 against 148). The
+  run with the random memory model is reported and not checked, because
+  the budget counts one gather beat a cycle, which that model does not
+  deliver.
 - The top-level stimulus depends on the build and on the RTL's timing. The
   AXI memory model and the AXI4-Lite driver draw from the test's `$urandom`
   stream in every cycle, and Verilator evaluates some of those draws on the
