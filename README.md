@@ -166,6 +166,7 @@ of each step.
 | the same, short run in CI | at most 45%, no schedule wait | 46.3% at level 4 and 45.9% at level 16 over 16 hypotheses per level (fail), 43.3% at level 8 | `test-top` (search_noise_time) |
 | noise-only mean decode time in a blind search per engine, from a start to the cycle the engine can take its next start (the engine's waits for the front end reported and not counted), against the full decode over all engines, one engine | at most 45% | 46.8% (fail), 43.6% and 42.6% at levels 4, 8 and 16 over 200 hypotheses of each kind, and 46.3% (fail), 43.4% and 44.3% in the short run | `test-top-search-noise`, `test-top` (search_noise_time) |
 | front end of each hypothesis of the search benchmark at threshold 0, from its assignment (the first of its gather, fill and build requests) to its pair filled and built, one engine, memory latency 1 | at most the gather's beats plus 40 cycles (67, 94 and 148 at levels 4, 8 and 16) | mean 81.2, 107.2 and 123.0, max 124, 124 and 123 cycles at levels 4, 8 and 16, with 10 of 18 hypotheses at level 4 and 11 of 13 at level 8 over (fail). With the random memory model, reported and not checked, max 124, 144 and 205 | `test-top` (front_end_time) |
+| blind search benchmark at threshold 0, shipped build against the build `engine1`, the same benchmark in both (`BENCH_RESEED=101`) | at most 60% of the one-engine cycles, every DCI found with its size and RNTI in both | 12,424 and 12,466 cycles (memory latency 1 and random memory) in both builds, 100% (fail), because the package default is one engine. Every planted DCI found in both | `test-top-search-engines` |
 | schedule rebuilds and schedule waits in a two-size search (sizes 40 and 57 at level 4, 16 hypotheses), one engine | reported | 1 rebuild (answered 119 cycles after it was taken) and 15 reuses (2 cycles), no schedule wait | `test-top` (search_schedule_reuse) |
 | noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 38.8%, 39.1% and 42.9% at E = 432, 864 and 1,728 over 200 noise frames per level, no false hit | `test-top-noise` |
 | the same, short run in CI | at most 45% | under 45% at E = 432, 864 and 1,728 over 24 frames (pass) | `test-top` (noise_time) |
@@ -264,6 +265,10 @@ and `dv/formal/known_failures.txt`.
   run with the random memory model is reported and not checked, because
   the budget counts one gather beat a cycle, which that model does not
   deliver.
+- `top.search_bench_engines` (`make test-top-search-engines`, outside `make
+  test`) fails while `GAL_ENGINE_COUNT` defaults to 1, because the shipped
+  build and `engine1` are then the same one-engine design and the ratio is
+  100%.
 - The top-level stimulus depends on the build and on the RTL's timing. The
   AXI memory model and the AXI4-Lite driver draw from the test's `$urandom`
   stream in every cycle, and Verilator evaluates some of those draws on the
