@@ -186,6 +186,25 @@ package gal_tb_pkg;
     write_bursts = 0;
   endfunction
 
+  // list engine handshakes, recorded by every bound gal_tb_engine_probe
+  typedef enum int {
+    EngineStart,
+    EngineEnd,
+    EngineVerdict
+  } engine_event_kind_e;
+
+  typedef struct {
+    longint unsigned cycle;
+    int engine;
+    engine_event_kind_e kind;
+    int tag;
+    bit hit;
+    bit aborted;
+  } engine_event_t;
+
+  engine_event_t engine_events[$];
+  int engine_probes;
+
   function automatic void fail(string msg);
     error_count++;
     $display("[%0d] ERROR %s", cycle, msg);
