@@ -314,6 +314,7 @@ module gal_tb;
 `include "gal_tb_enc_axi.svh"
 `include "gal_tb_corner.svh"
 `include "gal_tb_host_order.svh"
+`include "gal_tb_engine2.svh"
 
   // watchdog
   longint unsigned watchdog_limit;

@@ -945,6 +945,11 @@
       "cpl_fields": test_cpl_fields();
       "reset_async": test_reset_async();
       "abort_sweep": test_abort_sweep();
+      "engine2_hit_order": test_engine2_hit_order();
+      "engine2_two_sizes": test_engine2_two_sizes();
+      "engine2_stop": test_engine2_stop();
+      "engine2_reset": test_engine2_reset();
+      "engine2_mixed_jobs": test_engine2_mixed_jobs();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

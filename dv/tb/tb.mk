@@ -2,7 +2,7 @@ TB_DIR := $(BUILD)/tb
 TB_OBJ := $(TB_DIR)/obj
 TB_BIN := $(TB_OBJ)/Vgal_tb
 TB_CASES := $(TB_DIR)/cases
-TB_SRC := dv/tb/gal_tb_pkg.sv dv/tb/gal_tb_axi_mem.sv dv/tb/gal_tb_axi_mon.sv dv/tb/gal_tb_cover.sv \
+TB_SRC := dv/tb/gal_tb_pkg.sv dv/tb/gal_tb_engine_probe.sv dv/tb/gal_tb_axi_mem.sv dv/tb/gal_tb_axi_mon.sv dv/tb/gal_tb_cover.sv \
 	dv/tb/gal_tb.sv
 TB_INC := $(wildcard dv/tb/*.svh) dv/model/gal_model_dpi.svh
 TB_CHK := $(sort $(wildcard dv/chk/*.sv))
@@ -49,12 +49,17 @@ TB_TESTS_ORDER := abort_in_flight abort_tail_moves cpl_retry coal_exact index_ra
 	enable_clear fetch_order slot_reuse lite_overlap busy_flags bad_desc_fields cpl_fields \
 	reset_async abort_sweep
 
+# searches that decode on two engines at once
+TB_TESTS_ENGINE2 := engine2_hit_order engine2_two_sizes engine2_stop engine2_reset \
+	engine2_mixed_jobs
+
 # the test of the top-small build and its netlists, which also runs at full size
 TB_TESTS_GATE := gate_smoke
 
 TB_TESTS := $(TB_TESTS_HOST) $(TB_TESTS_DECODE) $(TB_TESTS_ENCODE) $(TB_TESTS_GATE)
 TB_TESTS += $(TB_TESTS_DECODE_FULL) $(TB_TESTS_SEARCH)
 TB_TESTS += $(TB_TESTS_ENC_AXI) $(TB_TESTS_CORNER) $(TB_TESTS_ORDER)
+TB_TESTS += $(TB_TESTS_ENGINE2)
 
 TB_CASE_FILES := $(addprefix $(TB_CASES)/,decode_clean.txt decode_awgn.txt decode_n32.txt \
 	decode_bench.txt decode_long.txt decode_edges.txt encode_grid.txt encode_two_seg.txt \
