@@ -18,6 +18,7 @@
   int e2_start_engine[int];
   bit e2_verdict_hit[int];
   bit e2_in_flight[int];
+  bit e2_pending[int];
   int e2_starts;
   int e2_verdicts;
   int e2_engine_mask;
@@ -48,13 +49,28 @@
     return engine_probes != 0;
   endfunction
 
+  // a filled or started number is assigned, and one without a verdict is not committed, so the
+  // numbers from the oldest of those to the newest assigned are all outstanding
+  function automatic void e2_assigned(int tag);
+    int span = 1;
+    e2_pending[tag] = 1'b1;
+    foreach (e2_pending[older]) begin
+      if (tag_distance(tag, older) < 128 && tag_distance(tag, older) + 1 > span) begin
+        span = tag_distance(tag, older) + 1;
+      end
+    end
+    if (span > e2_outstanding_max) e2_outstanding_max = span;
+  endfunction
+
   // events from the mark up to a cycle; faults are counted, and failed only when report is set
   function automatic void e2_scan(e2_mark_t mark, longint unsigned last_cycle, bit report);
+    int filled_next = mark.filled;
     e2_start_cycle.delete();
     e2_verdict_cycle.delete();
     e2_start_engine.delete();
     e2_verdict_hit.delete();
     e2_in_flight.delete();
+    e2_pending.delete();
     e2_starts = 0;
     e2_verdicts = 0;
     e2_engine_mask = 0;
@@ -69,9 +85,12 @@
       engine_event_t event_seen = engine_events[i];
       int tag = event_seen.tag;
       if (event_seen.cycle > last_cycle) break;
+      while (filled_next < e2_filled.size() && e2_filled[filled_next].cycle <= event_seen.cycle) begin
+        e2_assigned(e2_filled[filled_next].tag);
+        filled_next++;
+      end
       case (event_seen.kind)
         EngineStart: begin
-          int span = 1;
           if (e2_in_flight.exists(tag)) begin
             e2_faults++;
             if (report) fail($sformatf("number %0d started at %0d on engine %0d before its verdict",
@@ -82,12 +101,7 @@
           e2_start_engine[tag] = event_seen.engine;
           e2_starts++;
           e2_engine_mask |= 1 << event_seen.engine;
-          foreach (e2_in_flight[older]) begin
-            if (tag_distance(tag, older) < 128 && tag_distance(tag, older) + 1 > span) begin
-              span = tag_distance(tag, older) + 1;
-            end
-          end
-          if (span > e2_outstanding_max) e2_outstanding_max = span;
+          e2_assigned(tag);
         end
         EngineVerdict: begin
           if (!e2_in_flight.exists(tag)) begin
@@ -103,12 +117,17 @@
             e2_hits_early += early && event_seen.hit;
             e2_in_flight.delete(tag);
           end
+          e2_pending.delete(tag);
           e2_verdict_cycle[tag] = event_seen.cycle;
           e2_verdict_hit[tag] = event_seen.hit;
           e2_verdicts++;
         end
         default: ;
       endcase
+    end
+    while (filled_next < e2_filled.size() && e2_filled[filled_next].cycle <= last_cycle) begin
+      e2_assigned(e2_filled[filled_next].tag);
+      filled_next++;
     end
 
     // state at the end of the window
@@ -271,8 +290,11 @@
   endtask
 
   // sizes 140 and 8: the AL16 candidate holds the longest code, and 140 is skipped at AL1, so
-  // every later number is a short N = 128 decode
-  task automatic e2_fill_store(input int ring, input int short_count, output job_t job, output cand_t cands[$], output srch_param_t param,
+  // every later number is a short N = 128 decode. Most of those carry noise, which ends them
+  // early, because a DCI decode at AL1 runs too long for one engine to pass seven of them while
+  // the other decodes the long code.
+  task automatic e2_fill_store(input int ring, input int short_count, output job_t job,
+                               output cand_t cands[$], output srch_param_t param,
                                output region_t region);
     region = region_noise(32);
     cands.delete();
@@ -280,11 +302,29 @@
     void'(srch_plant(region, cands[0], 140, 6.0));
     for (int c = 0; c < short_count; c++) begin
       cands.push_back(cand_t'{c, 1});
-      if (c % 2 == 0) void'(srch_plant(region, cands[c + 1], 8, 8.0));
+      if (c == 1 || c == 5) void'(srch_plant(region, cands[c + 1], 8, 8.0));
     end
     param = srch_param(140, 8, 3, RntiMax, e2_rnti());
     submit_search(ring, region, cands, param, job);
   endtask
+
+  // first gather read of each candidate, in cycles from a start
+  function automatic string gather_starts(region_t region, cand_t cands[$], longint unsigned since);
+    string text = "";
+    foreach (cands[c]) begin
+      addr_t lo = region.base + addr_t'(cands[c].start * CceBytes);
+      addr_t hi = lo + addr_t'(cands[c].agg_level * CceBytes - 1);
+      longint unsigned first = 0;
+      foreach (read_log[i]) begin
+        if (read_log[i].cycle > since && read_log[i].lo <= hi && read_log[i].hi >= lo) begin
+          first = read_log[i].cycle;
+          break;
+        end
+      end
+      text = {text, $sformatf(" %0d", first == 0 ? -1 : longint'(first - since))};
+    end
+    return text;
+  endfunction
 
   task automatic test_engine2_hit_order();
     int early_hits = 0;
@@ -316,6 +356,9 @@
       expect_equal($sformatf("%s: completions of the search", who), cpl_count(job.tag), 1);
       expect_equal($sformatf("%s: completions", who), cpl_seen.size(), first + 1);
       e2_check_hit_order(who, job, cands, param, mark, 1'b1);
+      note($sformatf("%s: gathers begin at%s cycles, %0d cycles in the completion", who,
+                     gather_starts(region, cands, mark.cycle),
+                     cpl_seen[cpl_seen.size() - 1].cycles));
       if (e2_probed()) begin
         note($sformatf("%s: %0d decodes on engines 0x%0h, %0d verdicts ahead of an older number (%0d hits), at most %0d numbers outstanding",
                        who, e2_starts, e2_engine_mask, e2_verdicts_early, e2_hits_early,
@@ -336,13 +379,14 @@
     dec_case_t twins[$];
     int split_pairs = 0;
     int ties = 0;
+    int unequal = 0;
     int nested_early = 0;
     e2_start(1'b1);
     void'(load_decode_cases("search_twin.txt"));
     twins = dec_cases;
     expect_true("twin cases come in pairs", twins.size() >= 2 && twins.size() % 2 == 0);
 
-    // both sizes pass, at a high snr where the metrics tie and at a lower one
+    // both sizes pass, at 20 dB where the metrics tie and at 0 dB where they differ
     for (int pair = 0; pair + 1 < twins.size(); pair += 2) begin
       for (int snr = 0; snr < 2; snr++) begin
         region_t region = region_noise(32);
@@ -352,9 +396,9 @@
         e2_mark_t mark;
         job_t job;
         string who = $sformatf("sizes %0d and %0d at %0d dB", twins[pair].a, twins[pair + 1].a,
-                               snr == 0 ? 20 : 6);
+                               snr == 0 ? 20 : 0);
         cands.push_back(cand_t'{16, 16});
-        region_plant(region, 16, 16, twins[pair].code, snr == 0 ? 20.0 : 6.0);
+        region_plant(region, 16, 16, twins[pair].code, snr == 0 ? 20.0 : 0.0);
         param = srch_param(twins[pair].a, twins[pair + 1].a, 3, twins[pair].rnti_count,
                            twins[pair].rnti);
         for (int s = 0; s < 2; s++) begin
@@ -363,6 +407,7 @@
                       verdict[s].hit);
         end
         ties += verdict[0].abs_metric == verdict[1].abs_metric;
+        unequal += verdict[0].abs_metric != verdict[1].abs_metric;
         note($sformatf("%s: metrics %0d and %0d", who, verdict[0].abs_metric,
                        verdict[1].abs_metric));
         mark = e2_mark();
@@ -376,6 +421,8 @@
     end
     expect_true($sformatf("twin metrics tie in %0d jobs, so the first size is chosen", ties),
                 ties > 0);
+    expect_true($sformatf("twin metrics differ in %0d jobs, so the lower one is chosen", unequal),
+                unequal > 0);
 
     // one size passes
     for (int round = 0; round < 4; round++) begin
@@ -510,9 +557,9 @@
       // the state of the engines when the stop was taken
       e2_scan(mark, stop_cycle, 1'b0);
       situation = e2_probed() && e2_busy_mask == 3 && e2_hit_waiting && e2_loaded_idle;
-      note($sformatf("%s: stop at %0d, engines busy 0x%0h, hit waiting %0d, pair loaded and not started %0d",
+      note($sformatf("%s: stop at %0d, engines busy 0x%0h, hit waiting %0d, a number filled and not started %0d",
                      who, stop_cycle, e2_busy_mask, e2_hit_waiting, e2_loaded_idle));
-      e2_reached({who, ": both engines running, a later hit waiting and a pair loaded"}, situation);
+      e2_reached({who, ": both engines running, a later hit waiting and a pair filled"}, situation);
 
       host_drain(400_000);
       err_clear();
@@ -620,7 +667,7 @@
       expect_equal({who, ": completions of the search after the reset"}, cpl_count(next.tag), 1);
       e2_check_hit_order({who, ", search after the reset"}, next, next_cands, next_param, mark,
                          1'b1);
-      check_no_access(old_lo, old_hi, reset_cycle + 2, $sformatf("the search of %s", who));
+      check_no_access(old_lo, old_hi, reset_cycle, $sformatf("the search of %s", who));
     end
     expect_idle(5000);
   endtask
