@@ -173,10 +173,10 @@ that covers the finding, or says plainly that none exists yet.
        one tree, at +19 ps worst setup slack with no negative slack. Every
        unit synthesized alone with ``make synth SYNTH_TOP=<module>`` has
        positive setup slack, gal_node the least. ``make pnr`` routes gal_host,
-       gal_dma and gal_sort at full size, gal_rrec, gal_cons, gal_tree,
-       gal_node and gal_crc at their layout builds and gal_enc as its four
-       parts, with no DRC violation and no negative slack at either corner.
-       gal_srch is not routed (Layout chapter, section Earlier runs).
+       gal_dma, gal_srch and gal_sort at full size, gal_rrec, gal_cons,
+       gal_tree, gal_node and gal_crc at their layout builds and gal_enc as
+       its four parts, with no DRC violation and no negative slack at either
+       corner.
    * - SR1
      - One abandonment threshold serves AL4 and AL16 hypotheses, but metrics
        scale with the combined LLR magnitudes, so a threshold that stops AL4

@@ -377,8 +377,8 @@ Runs
 
 Each run below was made with ``make pnr UNIT=<module>`` and three to six
 threads (``NUM_CORES``) on a clone of the tree named in the table. gal_sort
-was the only layout on the eight cores of the machine, and every other unit
-had one or two other layouts beside it. The figures are those of ``syn/pnr_report.py``. Time is
+and gal_srch were each the only layout on the eight cores of the machine, and
+every other unit had one or two other layouts beside it. The figures are those of ``syn/pnr_report.py``. Time is
 the sum of the stage logs' elapsed times, and memory is the largest peak of
 any stage, which is always detailed routing.
 
@@ -541,8 +541,20 @@ any stage, which is always detailed routing.
      - 55 min
      - 12.3 GB
      - 32d9fc2
+   * - gal_srch
+     - full size
+     - +89 / +670 ps
+     - +44 / +26 ps
+     - 0
+     - 0
+     - 30,497
+     - 9,564 um^2
+     - 47.6%
+     - 56 min
+     - 10.4 GB
+     - c723abd
 
-The detailed router needed four to seven passes after the first. The counts of
+The detailed router needed three to seven passes after the first. The counts of
 violations after each pass were:
 
 .. list-table::
@@ -587,6 +599,9 @@ violations after each pass were:
    * - gal_enc_load
      - 6,286, 712, 481, 7, 1, 1, 0
      - 28 min
+   * - gal_srch
+     - 7,211, 625, 266, 0
+     - 36 min
 
 The gal_host run was paused for 7 minutes in its second pass, when the two
 detailed routers beside each other held 22 GB, and its time includes the
@@ -599,17 +614,19 @@ six threads. Its first detailed routing was stopped by the system for lack
 of memory at 60% of the second pass (12,477 violations, 12.9 GB), when
 simulation builds beside it took the rest of the machine, and ``make
 pnr-route UNIT=gal_sort`` finished it from the kept global route. Its time
-is that of the finished stages. ``make gate-reset UNIT=<module>`` passes on
+is that of the finished stages. gal_srch ran with six threads and no other
+layout or CI run, while testbench builds and simulations of other work ran
+beside it (a load average of 11 to 19 on the eight cores). ``make gate-reset UNIT=<module>`` passes on
 the final netlists of gal_dma, gal_rrec, gal_host, gal_cons, gal_tree,
-gal_node, gal_crc, gal_sort and every part of gal_enc.
+gal_node, gal_crc, gal_sort, gal_srch and every part of gal_enc.
 
 Earlier runs
 ------------
 
-gal_srch has no routed layout. It was run twice in earlier trees, on a
-machine shared with synthesis runs and builds, and stopped in detailed
-routing to give memory to other runs, and so was gal_sort before the run
-above. The figures are from their stage logs.
+gal_srch was run twice in earlier trees, on a machine shared with synthesis
+runs and builds, and stopped in detailed routing to give memory to other
+runs, and so was gal_sort before the runs above. The figures are from their
+stage logs.
 
 .. list-table::
    :header-rows: 1

@@ -7,11 +7,10 @@ blind-search jobs, and an uplink control encoder (N up to 1,024), behind
 AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
-Version 1.0. Every unit but gal_srch is routed on ASAP7 with no DRC
-violation and no negative slack at either corner, gal_srch is listed after
-two runs that did not finish, and the whole design passes a top-level test
-on its netlist at the build `top-small`. The noise-only decode time in a
-blind search misses its 45% target at aggregation level 4 in one of three
+Version 1.0. Every unit is routed on ASAP7 (gal_enc as its four parts,
+without its own 3,652 cells) with no DRC violation and no negative slack at
+either corner, and the whole design passes a top-level test on its netlist
+at the build `top-small`. The noise-only decode time in a blind search misses its 45% target at aggregation level 4 in one of three
 seeds and in its short CI form, and no two-core CI run has been made (see
 the known issues).
 
@@ -219,7 +218,7 @@ tests that each build passes and every run in detail.
 | gal_node | `list1-n128` | 588,137 | +82 / +700 ps | +56 / +42 ps | 0 | 0 | 31,689 | 8,956 um2 | `pnr UNIT=gal_node` |
 | gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | +151 / +708 ps | +62 / +32 ps | 0 | 0 | 34,846 | 9,516 um2 | `pnr UNIT=gal_crc` |
 | gal_sort | full size | 37,080 | +89 / +630 ps | +83 / +38 ps | 0 | 0 | 35,969 | 9,141 um2 | `pnr UNIT=gal_sort` |
-| gal_srch | full size | 31,075 | not routed: +105 ps at WC after global routing, two runs in earlier trees stopped in detailed routing (see the known issues) | | | | | | `pnr UNIT=gal_srch` |
+| gal_srch | full size | 31,075 | +89 / +670 ps | +44 / +26 ps | 0 | 0 | 30,497 | 9,564 um2 | `pnr UNIT=gal_srch` |
 | gal_enc | laid out as its four parts below, each at full size. Its own 3,652 cells (front end, job and event queues) are not laid out | 97,154 | | | | | | | `synth SYNTH_TOP=gal_enc` |
 | gal_enc_load | full size | 23,195 | +102 / +359 ps | +52 / +30 ps | 0 | 0 | 22,029 | 6,448 um2 | `pnr UNIT=gal_enc_load` |
 | gal_enc_asm | full size | 20,025 | +275 / +818 ps | +69 / +40 ps | 0 | 0 | 19,253 | 5,533 um2 | `pnr UNIT=gal_enc_asm` |
@@ -285,11 +284,7 @@ and `dv/formal/known_failures.txt`.
   earlier for about 24,800 cells. gal_enc's 1,024-bit frozen mask is in
   flip-flops, because the RAM wrapper maps only arrays over 4,096 bits to
   macros at full size.
-- Layout: gal_srch is not routed. It was run twice in earlier trees on a
-  machine shared with other builds and stopped in detailed routing to free
-  memory, at best with +105 ps after global routing and 2,184 violations at
-  70% of the first pass (8.6 GB), and it has not been run alone on the
-  machine. gal_tree's setup slack at WC is +21 ps, on the path from the
+- Layout: gal_tree's setup slack at WC is +21 ps, on the path from the
   partial-sum level register to the LLR stage memory. gal_enc's own 3,652
   cells are not laid out, and its parts are timed each against the port
   delays, so the one path that runs from gal_enc_asm through gal_enc_load
