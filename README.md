@@ -10,9 +10,9 @@ clock with a 600 MHz target on the ASAP7 slow corner.
 Version 1.0. Every unit is routed on ASAP7 (gal_enc as its four parts,
 without its own 3,652 cells) with no DRC violation and no negative slack at
 either corner, and the whole design passes a top-level test on its netlist
-at the build `top-small`. The noise-only decode time in a blind search misses its 45% target at aggregation level 4 in one of three
-seeds and in its short CI form, and no two-core CI run has been made (see
-the known issues).
+at the build `top-small`. The noise-only decode time in a blind search
+misses its 45% target at aggregation level 4 in one of three seeds and in
+its short CI form (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -145,9 +145,17 @@ with about 5,200 s of processor time: test 560 passed and 0 failed with
 mutants-eqy 6 of 6, and mutants killed 32 of 38 rows with the other 6 proved
 equivalent. Its stages took, in wall and processor time, test 946 s and
 2,163 s, mutants 673 s and 1,865 s, formal 605 s and 697 s, lint 420 s and
-174 s, elab 320 s and 132 s, and mutants-eqy 138 s and 160 s. No two-core
-run has been made. The Verification chapter (section CI time) gives the cost
-of each step.
+174 s, elab 320 s and 132 s, and mutants-eqy 138 s and 160 s.
+
+On two cores (`taskset -c 0,1` and `JOBS=2`, fresh clone of 2f0be07, empty
+HOME, otherwise idle machine) `.ci/run` passed in 2,623 s (44 minutes) with
+about 5,050 s of processor time and the same results as above. Its stages
+took, in wall and processor time, test 2,297 s and 2,056 s, mutants 2,621 s
+and 1,723 s, formal 1,391 s and 759 s, lint 762 s and 180 s, elab 488 s and
+139 s, mutants-eqy 212 s and 181 s, and coverage 6 s. The test stage, most
+of it the top-level testbench build and its tests, and the mutant rows that
+wait for it set the wall time. The Verification chapter (section CI time)
+gives the cost of each step.
 
 ## Measured results
 
@@ -304,7 +312,3 @@ and `dv/formal/known_failures.txt`.
   on a push into a full queue in the gal_enc and top-level tests.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
-- CI time: no two-core run of `.ci/run` has been made. The eight-core run
-  used about 5,200 s of processor time, under half of the 12,000 s that two
-  cores give in 100 minutes, but the two-core wall time, which follows the
-  top-level testbench build and its tests, has not been measured.
