@@ -156,6 +156,24 @@
     return first_tag;
   endfunction
 
+  // handshakes of a window, one line each, with +VERBOSE
+  function automatic void e2_trace(string who, e2_mark_t mark);
+    if (!verbose) return;
+    foreach (front_hyps[h]) begin
+      if (front_hyps[h].fill_cycle < mark.cycle) continue;
+      note($sformatf("trace %s: number %0d pair %0d fill %0d build taken %0d filled %0d built %0d",
+                     who, front_hyps[h].tag, front_hyps[h].pair, front_hyps[h].fill_cycle,
+                     front_hyps[h].build_taken_cycle, front_hyps[h].filled_cycle,
+                     front_hyps[h].built_cycle));
+    end
+    for (int i = mark.events; i < engine_events.size(); i++) begin
+      engine_event_t event_seen = engine_events[i];
+      note($sformatf("trace %s: engine %0d %s number %0d at %0d hit %0d aborted %0d", who,
+                     event_seen.engine, event_seen.kind.name(), event_seen.tag, event_seen.cycle,
+                     event_seen.hit, event_seen.aborted));
+    end
+  endfunction
+
   // a situation that only two engines can create: required with two, reported with one
   function automatic void e2_reached(string what, bit reached);
     if (EngineCount < 2) begin
@@ -365,6 +383,7 @@
       expect_equal($sformatf("%s: completions of the search", who), cpl_count(job.tag), 1);
       expect_equal($sformatf("%s: completions", who), cpl_seen.size(), first + 1);
       e2_check_hit_order(who, job, cands, param, mark, 1'b1);
+      e2_trace(who, mark);
       note($sformatf("%s: gathers begin at%s cycles, %0d cycles in the completion", who,
                      gather_starts(region, cands, mark.cycle),
                      cpl_seen[cpl_seen.size() - 1].cycles));
@@ -571,6 +590,7 @@
 
       host_drain(400_000);
       err_clear();
+      e2_trace(who, mark);
       index = cpl_index(job.tag);
       expect_equal($sformatf("%s: completions of the search", who), cpl_count(job.tag), 1);
       expect_equal($sformatf("%s: completions", who), cpl_seen.size(), first + 1);
@@ -654,6 +674,7 @@
         wait_cycles(urange(10, 300));
       end
 
+      e2_trace(who, mark);
       reset_pulse(urange(1, 5), reset_cycle);
       lite_busy = 1'b1;
       if (round % 2 == 0) begin
