@@ -317,19 +317,24 @@
   endtask
 
   // sizes 8 and 140: the second number is the longest code (N = 512, K = 164) on engine 1, and
-  // 140 is skipped at AL1, so every later number is a short N = 128 decode on engine 0. Most of
-  // those carry noise, which ends them early, because a DCI decode at AL1 runs too long for one
-  // engine to pass seven of them while the other decodes the long code.
-  task automatic e2_fill_store(input int ring, input int short_count, output job_t job,
-                               output cand_t cands[$], output srch_param_t param,
+  // 140 is skipped at AL1, so every later number is a short N = 128 decode. Most of those carry
+  // noise, which ends them early, because a DCI decode at AL1 runs too long for one engine to
+  // pass seven of them while the other decodes the long code.
+  // Numbers go to the engine with fewer outstanding, so some short ones wait on engine 1 behind
+  // the long decode. With DCIs on candidates 3 and 8 only, their hits mostly come after the long
+  // decode, so a stop or reset that needs a hit waiting in the store plants a DCI on every other
+  // short candidate instead.
+  task automatic e2_fill_store(input int ring, input int short_count, input bit dci_every_other,
+                               output job_t job, output cand_t cands[$], output srch_param_t param,
                                output region_t region);
     region = region_noise(32);
     cands.delete();
     cands.push_back(cand_t'{16, 16});
     void'(srch_plant(region, cands[0], 140, 6.0));
     for (int c = 0; c < short_count; c++) begin
+      bit dci = dci_every_other ? c % 2 == 0 : c == 2 || c == 7;
       cands.push_back(cand_t'{c, 1});
-      if (c == 2 || c == 7) void'(srch_plant(region, cands[c + 1], 8, 8.0));
+      if (dci) void'(srch_plant(region, cands[c + 1], 8, 8.0));
     end
     param = srch_param(8, 140, 3, RntiMax, e2_rnti());
     submit_search(ring, region, cands, param, job);
@@ -373,7 +378,7 @@
       wait_cycles(20);
       mark = e2_mark();
       if (store_round) begin
-        e2_fill_store(round % RingCount, 12, job, cands, param, region);
+        e2_fill_store(round % RingCount, 12, 1'b0, job, cands, param, region);
       end else begin
         e2_long_short(round % RingCount, 20, 6, 6.0, job, cands, param, region);
       end
@@ -562,7 +567,7 @@
                  region.base + addr_t'(4 * CceBytes + AxiBeatBytes - 1), 40000);
         stop_cycle = rd_err_cycle;
       end else begin
-        e2_fill_store(ring, 12, job, cands, param, region);
+        e2_fill_store(ring, 12, 1'b1, job, cands, param, region);
         job_table[job_key(job.ring, job.slot)].status = STATUS_ABORTED;
         job_table[job_key(job.ring, job.slot)].hits = ExpectAny;
         if (EngineCount > 1) begin
@@ -657,7 +662,7 @@
       if (round == 1) begin
         e2_long_short(round, 20, 6, 6.0, job, cands, param, region);
       end else begin
-        e2_fill_store(round, 12, job, cands, param, region);
+        e2_fill_store(round, 12, round == 0, job, cands, param, region);
       end
       old_hi = alloc_next;
       if (EngineCount > 1 && round < 2) begin
@@ -701,7 +706,7 @@
       host_setup(3, 6, 1'b1);
       start_service(1'b1);
       mark = e2_mark();
-      e2_fill_store(round % RingCount, 12, next, next_cands, next_param, next_region);
+      e2_fill_store(round % RingCount, 12, 1'b0, next, next_cands, next_param, next_region);
       host_drain(400_000);
       expect_equal({who, ": completions after the reset"}, cpl_seen.size(), 1);
       expect_equal({who, ": completions of the search after the reset"}, cpl_count(next.tag), 1);
