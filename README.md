@@ -165,10 +165,10 @@ of each step.
 | the same, short run in CI | at most 45%, no schedule wait | 46.3% at level 4 and 45.9% at level 16 over 16 hypotheses per level (fail), 43.3% at level 8 | `test-top` (search_noise_time) |
 | noise-only mean decode time in a blind search per engine, from a start to the cycle the engine can take its next start (the engine's waits for the front end reported and not counted), against the full decode over all engines, one engine | at most 45% | 46.8% (fail), 43.6% and 42.6% at levels 4, 8 and 16 over 200 hypotheses of each kind, and 46.3% (fail), 43.4% and 44.3% in the short run | `test-top-search-noise`, `test-top` (search_noise_time) |
 | front end of each hypothesis of the search benchmark at threshold 0, from its assignment (the first of its gather, fill and build requests) to its pair filled and built, one engine, memory latency 1 | at most the gather's beats plus 40 cycles (67, 94 and 148 at levels 4, 8 and 16) | mean 81.2, 107.2 and 123.0, max 124, 124 and 123 cycles at levels 4, 8 and 16, with 10 of 18 hypotheses at level 4 and 11 of 13 at level 8 over (fail). With the random memory model, reported and not checked, max 124, 144 and 205 | `test-top` (front_end_time) |
-| blind search benchmark at threshold 0, shipped build against the build `engine1`, the same benchmark in both (`BENCH_RESEED=101`) | at most 60% of the one-engine cycles, every DCI found with its size and RNTI in both | 12,424 and 12,466 cycles (memory latency 1 and random memory) in both builds, 100% (fail), because the package default is one engine. Every planted DCI found in both | `test-top-search-engines` |
+| blind search benchmark at threshold 0, shipped build against the build `engine1`, the same benchmark in both (`BENCH_RESEED=101`) | at most 60% of the one-engine cycles, every DCI found with its size and RNTI in both | 6,351 and 6,511 cycles (memory latency 1 and random memory) against 12,426 and 12,468 in `engine1`, 51.1% and 52.2%. Every planted DCI found in both | `test-top-search-engines` |
 | schedule rebuilds and schedule waits in a two-size search (sizes 40 and 57 at level 4, 16 hypotheses), one engine | reported | 1 rebuild (answered 119 cycles after it was taken) and 15 reuses (2 cycles), no schedule wait | `test-top` (search_schedule_reuse) |
-| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 38.8%, 39.1% and 42.9% at E = 432, 864 and 1,728 over 200 noise frames per level, no false hit | `test-top-noise` |
-| the same, short run in CI | at most 45% | under 45% at E = 432, 864 and 1,728 over 24 frames (pass) | `test-top` (noise_time) |
+| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 41.0%, 38.7% and 40.6% at E = 432, 864 and 1,728 over 200 noise frames per level at two engines (38.8%, 39.1% and 42.9% with one), no false hit | `test-top-noise` |
+| the same, short run in CI | at most 45% | 46.4% (fail), 38.0% and 44.3% at E = 432, 864 and 1,728 over 24 frames at two engines. With test seeds 2 and 3, run by hand, 38.5%, 39.6% and 40.1%, and 40.0%, 38.4% and 40.6% | `test-top` (noise_time) |
 | the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 45.9%, 45.0% and 37.5% (seed 1), 48.0%, 43.8% and 38.8% (seed 2), 40 frames each, against a full decode of 367 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16, default threshold (0x5500 at level 4, 0x5600 at 8 and 16) | at most 45% | 37.6%, 35.7% and 35.6%, counted in list steps, no false alarm in 20,000 frames per level | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.195 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
@@ -256,6 +256,21 @@ and `dv/formal/known_failures.txt`.
   noise decode (level 8 with seed 1, level 4 with seeds 2 and 3), where the test
   asks for none. An earlier tree gave none at every level. The cause has not
   been traced.
+- At two engines `top.search_noise_time` gives, for engines 0 and 1, 55.2%
+  and 39.4% at level 4, 46.3% and 42.4% at level 8 and 37.0% and 39.4% at
+  level 16 over 16 hypotheses of each kind per level, and 47.2% and 44.5%,
+  43.1% and 41.1%, and 42.3% and 40.3% over 200 (`test-top-search-noise`).
+  The engines wait for a schedule behind a decode for 60 cycles at level 4
+  and 116 at level 8 in the short form (60 and 221 in the long run). The
+  first builds of a job's four pairs are answered about 109 cycles apart,
+  because gal_cons builds one at a time, and at level 4 engine 1's second
+  hypothesis waits 60 cycles for the fourth of them.
+- The short form of `top.noise_time` (listed) gives 46.4% at E = 432 at
+  two engines, because the 24 noise frames that it draws follow the RTL's
+  timing and are not those of the one-engine build. Seeds 2 and 3 give
+  38.5% and 40.0% there, and the 200-frame run (`test-top-noise`) gives
+  41.0%. The full decodes take 386.8 cycles on average from LLRs resident to
+  verdict at two engines and 404.5 at one, which raises the share at two.
 - `top.front_end_time` (listed) fails at one engine. A hypothesis whose
   pair must rebuild its schedule is loaded 109 to 124 cycles after its
   assignment, because gal_cons answers a build about 110 cycles after it is
@@ -263,11 +278,11 @@ and `dv/formal/known_failures.txt`.
   4 and 94 at level 8. Level 16 meets it (at most 123 against 148). The
   run with the random memory model is reported and not checked, because
   the budget counts one gather beat a cycle, which that model does not
-  deliver.
-- `top.search_bench_engines` (`make test-top-search-engines`, outside `make
-  test`) fails while `GAL_ENGINE_COUNT` defaults to 1, because the shipped
-  build and `engine1` are then the same one-engine design and the ratio is
-  100%.
+  deliver. At two engines every level fails, with a mean of 105.7, 124.7
+  and 168.6 cycles and a maximum of 221, 205 and 257 at levels 4, 8 and 16
+  (12 of 18, 11 of 13 and 5 of 9 hypotheses over). The gathers and builds
+  of the four pairs wait behind one another in gal_dma and gal_cons, and a
+  build that gal_cons takes at once can be answered some 310 cycles later.
 - The top-level stimulus depends on the build and on the RTL's timing. The
   AXI memory model and the AXI4-Lite driver draw from the test's `$urandom`
   stream in every cycle, and Verilator evaluates some of those draws on the
