@@ -241,7 +241,10 @@ has not been run.
        soon as its pair is assigned. The benchmark keeps the level mix and
        memory model of the one-engine search_bench.
      - ``make test-top-search-engines`` (search_bench in both builds) and
-       ``make test-top`` (front_end_time per level). Not yet run.
+       ``make test-top`` (front_end_time per level). The benchmark takes
+       51.1% of the one-engine cycles with memory latency 1 and 52.2% with
+       the random memory model. front_end_time fails at every level and is
+       listed as a known issue.
    * - E3
      - In a two-size search with pairs per list engine, h4 of code C1 lands
        in a pair that holds C2 and h5 of C2 in one that holds C1, so most
@@ -250,7 +253,8 @@ has not been run.
      - Within the chosen list engine a hypothesis takes the free pair whose
        built code matches its own.
      - ``make test-top`` (search_schedule_reuse, which counts rebuilds and
-       schedule waits). Not yet run.
+       schedule waits). Its two-size job of 16 hypotheses has 8 rebuilds and
+       8 reuses at two engines, against 1 and 15 at one.
    * - E4
      - The noise-only share measured per list engine often has no full
        decode of the same code on that list engine, because the four DCIs of
@@ -258,8 +262,8 @@ has not been run.
      - low
      - The full-decode mean of each code is taken over both list engines,
        which are identical.
-     - ``make test-top`` (search_noise_time at levels 4, 8 and 16). Not yet
-       run.
+     - ``make test-top`` (search_noise_time at levels 4, 8 and 16). It fails
+       at levels 4 and 8 and is listed as a known issue.
    * - E5
      - The 1.5 million cells that the second list engine adds were doubted
        from a count of its flip-flops.
