@@ -1144,12 +1144,20 @@ Verification chapter, section Two list engines.
 Assignment
    gal_srch generates, merges and checks the hypotheses of a job as with one
    list engine, in hypothesis order, and assigns each of them a pair in that
-   order. A hypothesis goes to the list engine with fewer hypotheses
-   assigned to it that have no verdict yet, list engine 0 on a tie. Within
-   that list engine it takes the free pair whose built code (N, mode, K, E)
-   equals its own, and otherwise the lower-numbered free pair. With the pair
-   it gets its number, the next value of the 8-bit hypothesis tag, and its
-   gather, fill and build are issued. Each list engine starts its loaded
+   order. A list engine can take a hypothesis while it has a free pair, or
+   a pair whose decode has ended while none of its pairs is refilled ahead
+   of a verdict and no build of a refill is parked. Of the list engines
+   that can take it, the hypothesis goes to the one with fewer hypotheses
+   loaded or running, list engine 0 on a tie. A hypothesis counts toward
+   its list engine from its assignment until its decode's end event, or
+   until its release without a decode, so a decode that has ended and waits
+   for its verdict does not count. Within that list engine it takes the
+   free pair whose built code (N, mode, K, E) equals its own, otherwise the
+   lower-numbered free pair, and otherwise the ended pair built for its
+   code or else the lower-numbered ended pair. A hypothesis therefore never
+   waits while a list engine has a pair it can take. With the pair it gets
+   its number, the next value of the 8-bit hypothesis tag, and its gather,
+   fill and build are issued. Each list engine starts its loaded
    pairs in number order. A hypothesis is assigned only while fewer than 8
    hypotheses are assigned and not committed. A DECODE job is
    one hypothesis and is assigned by the same rule. gal_srch runs the

@@ -136,10 +136,12 @@ module gal_srch_front
   gal_code_rsp_t                         ready_rsp_q;
   logic           [   AxiAddrW-1:0]      ready_gather_addr_q;
   logic           [   AbandonW-1:0]      ready_threshold_q;
+  pair_code_t                            ready_code_q;
   // verilator lint_off UNUSEDSIGNAL
   gal_srch_job_t                         ready_job;
   // verilator lint_on UNUSEDSIGNAL
-  pair_code_t                            ready_code;
+  pair_code_t                            code_code;
+  pair_code_t                            ready_code_next;
   logic                                  ready_drop;
   logic                                  ready_issue;
   logic                                  ready_reuse;
@@ -153,6 +155,9 @@ module gal_srch_front
   logic           [   PairIdxW-1:0]      alloc_pair;
   logic                                  alloc_within;
   logic                                  alloc_found;
+  logic           [EngineCount-1:0]      engine_take;
+  logic           [EngineCount-1:0]      engine_within;
+  logic           [EngineCount-1:0]      engine_reuse;
   logic                                  park_go_any;
 
   // buffer pairs
@@ -164,6 +169,7 @@ module gal_srch_front
   gal_srch_hyp_t                         pair_hyp_q          [  SrchPairs];
   pair_code_t                            pair_code_q         [  SrchPairs];
   logic           [  SrchPairs-1:0]      pair_code_valid_q;
+  logic           [  SrchPairs-1:0]      pair_match_q;
 
   // engines
   logic           [EngineCount-1:0]      held_valid_q;
@@ -173,7 +179,7 @@ module gal_srch_front
   gal_build_req_t                        park_build_q        [EngineCount];
   logic           [EngineCount-1:0]      park_go;
   logic           [EngineCount-1:0]      held_verdict;
-  logic           [      LoadW-1:0]      load_q              [EngineCount];
+  logic           [      LoadW-1:0]      active_q            [EngineCount];
   logic           [EngineCount-1:0][1:0] order_q;
   logic           [EngineCount-1:0][1:0] order_count_q;
   logic           [EngineCount-1:0]      run_buffer_q;
@@ -367,57 +373,85 @@ module gal_srch_front
     return PairIdxW'(PairsPerEngine * engine + int'(buffer));
   endfunction
 
-  // engine choice
-  always_comb begin
-    alloc_engine = '0;
-    for (int e = 1; e < EngineCount; e++) begin
-      if (load_q[e] < load_q[alloc_engine]) begin
-        alloc_engine = EngineIdxW'(e);
+  // code of the hypothesis moving to the issue stage
+  assign code_code = '{
+          n_log2: code_rsp_q.n_log2,
+          mode: code_rsp_q.mode,
+          k: DciKW'(code_hyp_q.a) + CrcLen,
+          e: code_hyp_q.e
+      };
+  assign ready_code_next = code_to_ready ? code_code : ready_code_q;
+
+  // The code match of each pair is kept in a register, so the wide compare stays off the path
+  // from the pair state through the choice to the assignment registers. A pair only changes its
+  // code at an assignment, which clears its match.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_match_q <= '0;
+    end else begin
+      for (int p = 0; p < SrchPairs; p++) begin
+        pair_match_q[p] <= !(ready_issue && (alloc_pair == PairIdxW'(p))) &&
+            (pair_code_valid_q[p] || (built_take && (cons_srch_built.buffer == PairIdxW'(p)))) &&
+            (pair_code_q[p] == ready_code_next);
       end
     end
   end
 
-  // pair choice within the engine: a free pair built for this code, a free pair, then a pair
-  // whose decode has ended before its verdict
-  assign ready_code = '{
-          n_log2: ready_rsp_q.n_log2,
-          mode: ready_rsp_q.mode,
-          k: DciKW'(ready_hyp_q.a) + CrcLen,
-          e: ready_hyp_q.e
-      };
-
+  // Pair choice within each engine: a free pair built for this code, a free pair, then a pair
+  // whose decode has ended before its verdict. An engine refills one pair at a time, and not
+  // while the build of its last refill is still parked, because the park register holds one
+  // build. A free pair can be taken beside a parked build.
   always_comb begin
-    logic [1:0] free_pair;
-    logic [1:0] match_pair;
-    logic [1:0] reuse_pair;
-    logic [PairIdxW-1:0] p;
-    for (int b = 0; b < PairsPerEngine; b++) begin
-      p = pair_index(int'(alloc_engine), b[0]);
-      free_pair[b] = !pair_busy_q[p];
-      match_pair[b] = pair_code_valid_q[p] && (pair_code_q[p] == ready_code);
-      reuse_pair[b] = pair_busy_q[p] && pair_ended_q[p] && !held_valid_q[alloc_engine];
-    end
-    alloc_found  = 1'b1;
-    alloc_within = 1'b0;
-    ready_reuse  = 1'b0;
-    if (free_pair[0] && match_pair[0]) begin
-      alloc_within = 1'b0;
-    end else if (free_pair[1] && match_pair[1]) begin
-      alloc_within = 1'b1;
-    end else if (free_pair[0]) begin
-      alloc_within = 1'b0;
-    end else if (free_pair[1]) begin
-      alloc_within = 1'b1;
-    end else if (reuse_pair[0] && (match_pair[0] || !reuse_pair[1] || !match_pair[1])) begin
-      alloc_within = 1'b0;
-      ready_reuse  = 1'b1;
-    end else if (reuse_pair[1]) begin
-      alloc_within = 1'b1;
-      ready_reuse  = 1'b1;
-    end else begin
-      alloc_found = 1'b0;
+    for (int e = 0; e < EngineCount; e++) begin
+      logic [1:0] free_pair;
+      logic [1:0] match_pair;
+      logic [1:0] reuse_pair;
+      logic [PairIdxW-1:0] p;
+      for (int b = 0; b < PairsPerEngine; b++) begin
+        p = pair_index(e, b[0]);
+        free_pair[b] = !pair_busy_q[p];
+        match_pair[b] = pair_match_q[p];
+        reuse_pair[b] = pair_busy_q[p] && pair_ended_q[p] && !held_valid_q[e] &&
+            !park_valid_q[e];
+      end
+      engine_take[e]   = 1'b1;
+      engine_within[e] = 1'b0;
+      engine_reuse[e]  = 1'b0;
+      if (free_pair[0] && match_pair[0]) begin
+        engine_within[e] = 1'b0;
+      end else if (free_pair[1] && match_pair[1]) begin
+        engine_within[e] = 1'b1;
+      end else if (free_pair[0]) begin
+        engine_within[e] = 1'b0;
+      end else if (free_pair[1]) begin
+        engine_within[e] = 1'b1;
+      end else if (reuse_pair[0] && (match_pair[0] || !reuse_pair[1] || !match_pair[1])) begin
+        engine_within[e] = 1'b0;
+        engine_reuse[e]  = 1'b1;
+      end else if (reuse_pair[1]) begin
+        engine_within[e] = 1'b1;
+        engine_reuse[e]  = 1'b1;
+      end else begin
+        engine_take[e] = 1'b0;
+      end
     end
   end
+
+  // engine choice: of the engines that can take the hypothesis, the one with fewer hypotheses
+  // loaded or running, the lower engine on a tie
+  always_comb begin
+    alloc_engine = '0;
+    alloc_found  = 1'b0;
+    for (int e = 0; e < EngineCount; e++) begin
+      if (engine_take[e] && (!alloc_found || (active_q[e] < active_q[alloc_engine]))) begin
+        alloc_engine = EngineIdxW'(e);
+        alloc_found  = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_within = engine_within[alloc_engine];
+  assign ready_reuse  = engine_reuse[alloc_engine];
 
   assign alloc_pair = pair_index(int'(alloc_engine), alloc_within);
 
@@ -430,7 +464,7 @@ module gal_srch_front
   assign park_go_any = |park_go;
   assign ready_issue = ready_full_q && !ready_drop && alloc_found && store_front_room &&
       !srch_dma_gather_req_valid && !srch_rrec_fill_valid && !srch_cons_build_valid &&
-      !park_valid_q[alloc_engine] && !park_go_any;
+      !park_go_any;
   // a verdict in the cycle of the reuse frees the pair at once, and the build goes out with it
   assign verdict_on_alloc = ready_reuse && verdict_take[alloc_engine] &&
       (crc_srch_verdict[alloc_engine].buffer == alloc_within);
@@ -464,6 +498,7 @@ module gal_srch_front
       ready_rsp_q               <= '0;
       ready_gather_addr_q       <= '0;
       ready_threshold_q         <= '0;
+      ready_code_q              <= '0;
       tag_q                     <= '0;
       srch_dma_gather_req_valid <= 1'b0;
       srch_dma_gather_req       <= '0;
@@ -482,6 +517,7 @@ module gal_srch_front
         ready_rsp_q         <= code_rsp_q;
         ready_gather_addr_q <= code_gather_addr_q;
         ready_threshold_q   <= code_threshold;
+        ready_code_q        <= code_code;
       end else if (ready_drop || ready_issue) begin
         ready_full_q <= 1'b0;
       end
@@ -503,7 +539,7 @@ module gal_srch_front
         build.ctx.tag        = tag_q;
         build.ctx.n_log2     = ready_rsp_q.n_log2;
         build.ctx.mode       = ready_rsp_q.mode;
-        build.ctx.k          = ready_code.k;
+        build.ctx.k          = ready_code_q.k;
         build.ctx.a          = ready_hyp_q.a;
         build.ctx.e          = ready_hyp_q.e;
         build.ctx.rnti       = ready_job.rnti;
@@ -613,7 +649,7 @@ module gal_srch_front
       end
       for (int e = 0; e < EngineCount; e++) begin
         held_hyp_q[e] <= '0;
-        load_q[e]     <= '0;
+        active_q[e]   <= '0;
       end
     end else begin
       srch_rrec_filled_ready <= 1'b1;
@@ -628,7 +664,7 @@ module gal_srch_front
         pair_running_q[alloc_pair]    <= reuse_held;
         pair_hyp_q[alloc_pair]        <= ready_hyp_q;
         pair_hyp_q[alloc_pair].tag    <= tag_q;
-        pair_code_q[alloc_pair]       <= ready_code;
+        pair_code_q[alloc_pair]       <= ready_code_q;
         pair_code_valid_q[alloc_pair] <= 1'b0;
       end
       if (ready_issue && reuse_held) begin
@@ -665,7 +701,9 @@ module gal_srch_front
           order_q[e][int'(order_count_q[e])-int'(pop)] <= alloc_within;
         end
         order_count_q[e] <= order_count_q[e] + 2'(push) - 2'(pop);
-        load_q[e] <= load_q[e] + LoadW'(push) - LoadW'(verdict_take[e]) - LoadW'(start_discard[e]);
+        // a hypothesis counts from its assignment to its end event, or to its drop
+        active_q[e] <= active_q[e] + LoadW'(push) - LoadW'(engine_end[e]) -
+            LoadW'(start_discard[e]);
 
         // the engine takes the next start once its end event is out, while gal_crc still holds
         // the pair for the verdict. the pair is released by the verdict, which gal_crc sends

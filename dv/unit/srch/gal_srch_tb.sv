@@ -300,6 +300,11 @@ module gal_srch_tb;
   int unsigned verdict_lag_max = 12;
   int unsigned decode_jitter_max = 0;
 
+  // a gated engine sends only as many verdicts as it has credits
+  bit verdict_gate[EngineCount];
+  int unsigned verdict_credit[EngineCount];
+  int unsigned engine_ends[EngineCount];
+
   for (genvar e = 0; e < EngineCount; e++) begin : g_engine_model
     bit engine_busy;
     int unsigned engine_wait;
@@ -368,6 +373,7 @@ module gal_srch_tb;
             engine_busy <= 1'b0;
             tree_srch_end_valid[e] <= 1'b1;
             tree_srch_start_ready[e] <= 1'b0;
+            engine_ends[e]++;
             end_cycles.push_back(cycle);
             end_cycle_of[engine_job.tag] = cycle;
           end
@@ -382,7 +388,8 @@ module gal_srch_tb;
         end else if (!crc_srch_verdict_valid[e] && verdict_queue.size() > 0) begin
           if (verdict_queue[0].delay != 0) begin
             verdict_queue[0].delay--;
-          end else begin
+          end else if (!verdict_gate[e] || verdict_credit[e] != 0) begin
+            if (verdict_gate[e]) verdict_credit[e]--;
             crc_srch_verdict_valid[e] <= 1'b1;
             crc_srch_verdict[e] <= verdict_queue[0].verdict;
           end

@@ -1160,6 +1160,110 @@ task automatic test_search_engines();
   report("srch_search_engines", errors_before);
 endtask
 
+task automatic wait_until_fills(int unsigned count, int unsigned limit);
+  for (int i = 0; i < int'(limit) && fills.size() < count; i++) @(posedge clk);
+endtask
+
+task automatic wait_until_ends(int unsigned engine, int unsigned count, int unsigned limit);
+  for (int i = 0; i < int'(limit) && engine_ends[engine] < count; i++) @(posedge clk);
+endtask
+
+// Engine 0 holds two long decodes while engine 1 runs short ones with its verdicts held back.
+// Engine 1 then takes a hypothesis into a pair whose decode has ended, and later into its free
+// pair beside a refilled one, both with as many hypotheses without a verdict as engine 0.
+task automatic test_search_choice();
+  int unsigned errors_before = failures;
+  int unsigned first = dones.size();
+  int unsigned fills_first = fills.size();
+  int unsigned ends_first = engine_ends[EngineCount-1];
+  int unsigned pair_expected[7] = '{0, 2, 1, 3, 2, 2, 3};
+  logic [AxiAddrW-1:0] src = take_addr(128 * 64), dst = take_addr(64 * 32);
+  logic [AxiAddrW-1:0] cand = take_addr(256);
+  logic [AxiAddrW-1:0] src_decode[2], dst_decode[2];
+  cand_t list[$];
+  gal_job_t job, job_decode[2];
+  hyp_expect_t hyps[$];
+  gal_hit_t hits[$];
+  for (int i = 0; i < 5; i++) list.push_back('{CceIdxW'(2 * i), 2});
+  write_list(cand, list);
+  job = search_job(2, 30, 0, 64, list.size(), 1, src, dst, cand);
+  foreach (list[i]) begin
+    plan(src + AxiAddrW'(CceBytes * list[i].start_cce), 216, 30, i % 2, 0, 10 + i,
+         (i == 0 || i == 2) ? 6000 : 20);
+  end
+  search_expect(job, list, hyps, hits);
+  for (int d = 0; d < 2; d++) begin
+    src_decode[d] = take_addr(512);
+    dst_decode[d] = take_addr(32);
+    job_decode[d] = decode_job(2, 40, 432, 3, 2, src_decode[d], dst_decode[d]);
+    plan(src_decode[d], 432, 40, 1, d, 200 + d, 20);
+  end
+
+  if (EngineCount > 1) begin
+    verdict_gate[1]   = 1'b1;
+    verdict_credit[1] = 0;
+    push_job(job);
+    wait_until_ends(1, ends_first + 2, 2000);
+    wait_cycles(50);
+    verdict_credit[1] = 1;
+    wait_until_ends(1, ends_first + 3, 2000);
+    wait_cycles(50);
+    push_job(job_decode[0]);
+    wait_until_fills(fills_first + 6, 300);
+    wait_cycles(50);
+    push_job(job_decode[1]);
+    wait_cycles(100);
+    check(fills.size() == fills_first + 6, "engine 1 takes hypothesis 5 and holds hypothesis 6 back while it refills a pair");
+    verdict_credit[1] = 1;
+    wait_until_fills(fills_first + 7, 300);
+    verdict_gate[1] = 1'b0;
+  end else begin
+    push_job(job);
+    push_job(job_decode[0]);
+    push_job(job_decode[1]);
+  end
+  wait_dones(first + 3, "srch_search_choice");
+
+  check_done(first, 2, STATUS_OK, hits.size(), "choice search");
+  foreach (hits[h]) begin
+    check_record(dst + AxiAddrW'(HitBytes * h), hits[h], $sformatf("choice search hit %0d", h));
+  end
+  for (int d = 0; d < 2; d++) begin
+    check_done(first + 1 + d, 2, STATUS_OK, 1, $sformatf("choice decode %0d", d));
+    check_record(dst_decode[d], expected_record(job_decode[d], src_decode[d], 432, 40, 0, 0, 0),
+                 $sformatf("choice decode %0d record", d));
+  end
+
+  if (EngineCount > 1) begin
+    longint refill_margin = -1;
+    longint free_wait = -1;
+    check(fills.size() == fills_first + 7, $sformatf("%0d hypotheses assigned, expected 7",
+                                                     fills.size() - fills_first));
+    if (fills.size() == fills_first + 7) begin
+      logic [HypTagW-1:0] ended_tag = fills[fills_first+4].fill.tag;
+      logic [HypTagW-1:0] freed_tag = fills[fills_first+3].fill.tag;
+      for (int n = 0; n < 7; n++) begin
+        check(int'(fills[fills_first+n].fill.buffer) == pair_expected[n], $sformatf(
+              "choice hypothesis %0d in pair %0d, expected %0d", n,
+              fills[fills_first+n].fill.buffer, pair_expected[n]));
+      end
+      refill_margin = longint'(verdict_cycle_of[ended_tag]) -
+          longint'(gathers[fills_first+5].cycle);
+      free_wait = longint'(gathers[fills_first+6].cycle) - longint'(verdict_cycle_of[freed_tag]);
+      check(refill_margin > 0, "an ended pair of engine 1 is refilled before its verdict");
+      check(free_wait > 0 && free_wait <= 8,
+            "the free pair of engine 1 is taken within 8 cycles of its verdict");
+    end
+    $display(
+        "choice: refill %0d cycles before the verdict of the ended pair, free pair taken %0d cycles after its verdict",
+        refill_margin, free_wait);
+  end else begin
+    $display("choice: one list engine, so only the hits and records are checked");
+  end
+  follow_up("srch_search_choice");
+  report("srch_search_choice", errors_before);
+endtask
+
 // searches stopped at random points, with random fill, build and decode times: the hits
 // written are the first ones of the reference, and the count in the done matches them
 task automatic test_search_stop(int unsigned searches);
@@ -1337,6 +1441,7 @@ initial begin
   test_search_carry();
   test_search_random(25);
   test_search_engines();
+  test_search_choice();
   test_search_stop(30);
   test_random(40);
   test_reset();
