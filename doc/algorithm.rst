@@ -1170,15 +1170,19 @@ Verdict store
    the verdict (hit flag, RNTI index, absolute metric and payload) when
    gal_srch takes it from the list engine. The oldest number that is not
    committed is committed as soon as its verdict is in, so verdicts are
-   committed in number order, whichever list engine returns them first.
-   Committed verdicts go to the hit logic of the one-engine build, which
-   finishes each candidate in candidate order, keeps the better of two
+   committed in number order, whichever list engine returns them first. The
+   verdict of the oldest number is offered to the hit logic in the cycle
+   after gal_srch takes it, when the store's output register is free. A
+   verdict that arrives ahead of an older number waits in its entry and moves
+   to the output register once its number is the oldest and the register is
+   free. Committed verdicts go to the hit logic of the one-engine build,
+   which finishes each candidate in candidate order, keeps the better of two
    passing sizes (the lower absolute metric, ties to the first size), drops
-   nested duplicates (same start CCE, size and RNTI as a hit already
-   written) and writes hits in candidate order. The hit logic takes the
-   hypothesis from the entry and no longer looks it up by pair. A number
-   released without a decode, an aborted verdict and every verdict of a
-   stopped job leave the store without reaching the hit logic.
+   nested duplicates (same start CCE, size and RNTI as a hit already written)
+   and writes hits in candidate order. The hit logic takes the hypothesis
+   from the entry and no longer looks it up by pair. A number released
+   without a decode, an aborted verdict and every verdict of a stopped job
+   leave the store without reaching the hit logic.
 
 Release
    A pair is released, or passed to the hypothesis refilled into it, at its

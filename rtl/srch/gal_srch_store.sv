@@ -54,6 +54,9 @@ module gal_srch_store
   store_result_t                    entry_verdict      [VerdictSlots];
   logic          [VerdictSlots-1:0] entry_leave;
   logic          [ VerdictIdxW-1:0] head;
+  logic          [ EngineCount-1:0] head_verdict;
+  logic                             head_bypass;
+  store_result_t                    bypass_result;
   logic                             head_ready;
   logic                             head_stopped;
   logic                             head_leave;
@@ -90,8 +93,30 @@ module gal_srch_store
 
   // oldest number
   assign head = commit_tag_q[VerdictIdxW-1:0];
-  assign head_ready = entry_assigned_q[head] && entry_done_q[head];
   assign head_stopped = job_stop[entry_hyp_q[head].job];
+
+  // A clean verdict for the oldest number goes straight to the output register when that is
+  // free, so an in-order verdict reaches the hit logic one cycle after it is taken. A dropped
+  // number, an aborted verdict and a verdict of a stopped job still pass through the entry.
+  always_comb begin
+    bypass_result = '0;
+    for (int e = 0; e < EngineCount; e++) begin
+      head_verdict[e] = front_store_verdict_valid[e] && !front_store_verdict_dropped[e] &&
+          !front_store_verdict[e].aborted &&
+          (front_store_verdict_tag[e][VerdictIdxW-1:0] == head);
+      if (head_verdict[e]) begin
+        bypass_result = '{
+            hit: front_store_verdict[e].hit,
+            rnti_index: front_store_verdict[e].rnti_index,
+            abs_metric: front_store_verdict[e].abs_metric,
+            payload: front_store_verdict[e].payload
+        };
+      end
+    end
+  end
+
+  assign head_bypass = (|head_verdict) && entry_assigned_q[head] && !head_stopped;
+  assign head_ready = entry_assigned_q[head] && entry_done_q[head];
 
   // A stop withdraws a verdict waiting in the output register, so store_hit_valid can fall
   // without a transfer. job_stop reaches the valid combinationally because nothing of a stopped
@@ -102,8 +127,8 @@ module gal_srch_store
   assign out_free = !out_valid_q || out_take || out_stopped;
 
   // the head waits behind the output register, so numbers leave in order
-  assign head_leave = head_ready && out_free;
-  assign head_discard = head_leave && (entry_skip_q[head] || head_stopped);
+  assign head_leave = (head_ready || head_bypass) && out_free;
+  assign head_discard = head_leave && head_ready && (entry_skip_q[head] || head_stopped);
   assign head_present = head_leave && !head_discard;
 
   always_comb begin
@@ -190,7 +215,7 @@ module gal_srch_store
       out_result_q <= '0;
     end else if (head_present) begin
       out_hyp_q    <= entry_hyp_q[head];
-      out_result_q <= entry_result_q[head];
+      out_result_q <= head_ready ? entry_result_q[head] : bypass_result;
     end
   end
 

@@ -469,7 +469,7 @@ module gal_srch_store_tb;
            ));
     end
 
-    // the oldest, then one commit a cycle with the hit logic ready
+    // the oldest, committed in the next cycle, then one commit a cycle with the hit logic ready
     @(negedge clk);
     drive_cycle(1'b0);
     front_store_verdict_valid = '0;
@@ -493,7 +493,7 @@ module gal_srch_store_tb;
         takes++;
       end
     end
-    if (first_take != 1 || committed != VerdictSlots) begin
+    if (first_take != 0 || committed != VerdictSlots) begin
       fail($sformatf(
            "first commit %0d cycles after the oldest verdict, %0d committed",
            first_take + 1,

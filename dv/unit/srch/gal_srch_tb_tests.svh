@@ -1121,6 +1121,10 @@ task automatic test_search_engines();
   int unsigned refills;
   int unsigned starts_first[EngineCount];
   int unsigned overtaken;
+  int unsigned lags_first = commit_lags.size();
+  longint unsigned search_start;
+  longint unsigned search_cycles;
+  longint unsigned lag_min;
   logic [AxiAddrW-1:0] src = take_addr(128 * 64), dst = take_addr(64 * 32);
   logic [AxiAddrW-1:0] cand = take_addr(256);
   cand_t list[$];
@@ -1139,13 +1143,17 @@ task automatic test_search_engines();
       plan(addr, e, 50, (i % 4) == 1, 1, 100 + (i % 5), 20);
     end
   end
+  search_start = cycle;
   run_search("srch_search_engines", job, list);
+  search_cycles = cycle - search_start;
   overtaken = verdicts_overtaken(verdicts_first);
   refills = early_refills_since(fills_first);
+  lag_min = commit_lag_min(lags_first);
   $display(
-      "engines: %0d verdicts overtook an earlier number, store full for %0d cycles, %0d pairs refilled before their verdict",
-      overtaken, room_low_cycles - room_low_first, refills);
+      "engines: %0d verdicts overtook an earlier number, store full for %0d cycles, %0d pairs refilled before their verdict, search %0d cycles, verdict to hit logic at least %0d cycles",
+      overtaken, room_low_cycles - room_low_first, refills, search_cycles, lag_min);
   check(refills > 0, "a pair is refilled while its previous verdict is still due");
+  check(lag_min == 1, "a verdict of the oldest number reaches the hit logic in the next cycle");
   if (EngineCount > 1) begin
     check(overtaken > 0, "a later number's verdict comes before an earlier one");
     check(room_low_cycles > room_low_first, "the store fills behind a long decode");
@@ -1159,6 +1167,24 @@ task automatic test_search_engines();
   decode_jitter_max = 0;
   report("srch_search_engines", errors_before);
 endtask
+
+// cycles from an engine's verdict to its commit to the hit logic
+longint unsigned commit_lags[$];
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.store_hit_valid && u_dut.hit_store_ready &&
+      verdict_cycle_of.exists(u_dut.store_hit_hyp.tag)) begin
+    commit_lags.push_back(cycle - verdict_cycle_of[u_dut.store_hit_hyp.tag]);
+  end
+end
+
+function automatic longint unsigned commit_lag_min(int unsigned from);
+  longint unsigned lag = 1 << 30;
+  for (int i = int'(from); i < commit_lags.size(); i++) begin
+    if (commit_lags[i] < lag) lag = commit_lags[i];
+  end
+  return lag;
+endfunction
 
 task automatic wait_until_fills(int unsigned count, int unsigned limit);
   for (int i = 0; i < int'(limit) && fills.size() < count; i++) @(posedge clk);
