@@ -1144,12 +1144,20 @@ Verification chapter, section Two list engines.
 Assignment
    gal_srch generates, merges and checks the hypotheses of a job as with one
    list engine, in hypothesis order, and assigns each of them a pair in that
-   order. A hypothesis goes to the list engine with fewer hypotheses
-   assigned to it that have no verdict yet, list engine 0 on a tie. Within
-   that list engine it takes the free pair whose built code (N, mode, K, E)
-   equals its own, and otherwise the lower-numbered free pair. With the pair
-   it gets its number, the next value of the 8-bit hypothesis tag, and its
-   gather, fill and build are issued. Each list engine starts its loaded
+   order. A list engine can take a hypothesis while it has a free pair, or
+   a pair whose decode has ended while none of its pairs is refilled ahead
+   of a verdict and no build of a refill is parked. Of the list engines
+   that can take it, the hypothesis goes to the one with fewer hypotheses
+   loaded or running, list engine 0 on a tie. A hypothesis counts toward
+   its list engine from its assignment until its decode's end event, or
+   until its release without a decode, so a decode that has ended and waits
+   for its verdict does not count. Within that list engine it takes the
+   free pair whose built code (N, mode, K, E) equals its own, otherwise the
+   lower-numbered free pair, and otherwise the ended pair built for its
+   code or else the lower-numbered ended pair. A hypothesis therefore never
+   waits while a list engine has a pair it can take. With the pair it gets
+   its number, the next value of the 8-bit hypothesis tag, and its gather,
+   fill and build are issued. Each list engine starts its loaded
    pairs in number order. A hypothesis is assigned only while fewer than 8
    hypotheses are assigned and not committed. A DECODE job is
    one hypothesis and is assigned by the same rule. gal_srch runs the
@@ -1162,15 +1170,19 @@ Verdict store
    the verdict (hit flag, RNTI index, absolute metric and payload) when
    gal_srch takes it from the list engine. The oldest number that is not
    committed is committed as soon as its verdict is in, so verdicts are
-   committed in number order, whichever list engine returns them first.
-   Committed verdicts go to the hit logic of the one-engine build, which
-   finishes each candidate in candidate order, keeps the better of two
+   committed in number order, whichever list engine returns them first. The
+   verdict of the oldest number is offered to the hit logic in the cycle
+   after gal_srch takes it, when the store's output register is free. A
+   verdict that arrives ahead of an older number waits in its entry and moves
+   to the output register once its number is the oldest and the register is
+   free. Committed verdicts go to the hit logic of the one-engine build,
+   which finishes each candidate in candidate order, keeps the better of two
    passing sizes (the lower absolute metric, ties to the first size), drops
-   nested duplicates (same start CCE, size and RNTI as a hit already
-   written) and writes hits in candidate order. The hit logic takes the
-   hypothesis from the entry and no longer looks it up by pair. A number
-   released without a decode, an aborted verdict and every verdict of a
-   stopped job leave the store without reaching the hit logic.
+   nested duplicates (same start CCE, size and RNTI as a hit already written)
+   and writes hits in candidate order. The hit logic takes the hypothesis
+   from the entry and no longer looks it up by pair. A number released
+   without a decode, an aborted verdict and every verdict of a stopped job
+   leave the store without reaching the hit logic.
 
 Release
    A pair is released, or passed to the hypothesis refilled into it, at its
