@@ -18,7 +18,7 @@ BUILD_DEFINES_top-small := GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=7 GAL_ENC_LOG_N_MAX=
 BUILD_DEFINES_engine1 := GAL_ENGINE_COUNT=1
 
 # layout build of each unit past 40,000 cells at full size
-LAYOUT_BUILD_gal_rrec := n128
+LAYOUT_BUILD_gal_rrec := list1-n64
 LAYOUT_BUILD_gal_cons := enc-n128
 LAYOUT_BUILD_gal_tree := list1-n128
 LAYOUT_BUILD_gal_node := list1-n128
