@@ -16,8 +16,7 @@ checks descriptors and writes completions, ``gal_dma`` is the AXI4 manager,
 the decoder engine (``gal_srch`` and the list engines behind it) runs DECODE
 and SEARCH jobs, and the encoder (``gal_enc``) runs ENCODE jobs beside it.
 The shipped build has two identical list engines, which share one front end
-and decode two hypotheses of a search at a time. The build ``engine1`` has
-one. In this chapter an engine is the decoder or the encoder, and a list
+and decode two hypotheses at a time. The build ``engine1`` has one. In this chapter an engine is the decoder or the encoder, and a list
 engine is one of the decoder's list decoders. The decoder arithmetic is
 defined in the decoder algorithm chapter of this documentation.
 
@@ -415,35 +414,37 @@ candidate, in candidate order and with the size in a_len first. A candidate
 entry that repeats an earlier entry, a second size equal to the first and a
 size whose A + 24 exceeds the candidate's E are not decoded.
 
-The hypotheses are handed to the list engines in hypothesis order, each to
-the list engine that has fewer hypotheses in progress. With two list
-engines two hypotheses of a search are decoded at a time, and their decodes
-can end in either order. The decoder therefore commits the verdicts of a
-job in hypothesis order, each once every earlier hypothesis has its verdict,
-and only a committed verdict can lead to a hit record. What software sees is
-the same as with one list engine:
+Each hypothesis is decoded on one list engine, chosen by the rule of the
+Decoder algorithm chapter (section Hypothesis hand-off), and which list
+engine that is does not show at the ports. The decodes of a job can end in
+any order. The decoder commits their verdicts in hypothesis order, so a hit
+record is written only once every earlier hypothesis of its job has its
+verdict. At either engine count software sees the following:
 
 * Hit records are written in candidate order. The choice between two
-  passing sizes and the rule for nested duplicates are those of the hit
-  record below, whichever list engines decoded the two sizes or the two
-  candidates.
-* Every job gets exactly one completion, written after every decode of the
-  job has ended and every buffer the job held has been released. Its
-  hit_count is the number of hit records the job wrote.
-* Two decoder jobs complete in the order in which they were dispatched. The
-  hypotheses of a job can start on a list engine before the last decodes of
-  the job ahead of it have ended.
-* A job never writes a hit that belongs to an earlier job.
+  passing sizes and the rule for nested duplicates are those of
+  `Hit record`_.
+* Every decoder job gets exactly one completion, and its hit_count is the
+  number of hit records that the job wrote.
+* Decoder jobs complete in the order in which they were dispatched.
+* No job writes a hit record of an earlier job.
 
-A decoder job is stopped by an abort of its ring or by a bus error of the
-job, and its decodes on both list engines are then stopped. No verdict of
-the job is committed from the cycle in which the stop is taken, including
-verdicts that had already arrived and were waiting for an earlier one.
-The hit records of a stopped job are therefore a prefix, in candidate
-order, of the records it would have written had it run to its end, and no
-hit record write of the job starts after the stop. A size is never chosen
-without the verdict of the other size of its candidate, so a candidate with
-two sizes reports no hit unless both were committed before the stop.
+A job that runs to its end writes the same hit records and gets the same
+completion, apart from its cycles, in the shipped build and in the build
+``engine1``. The time at which each hit record is written and the cycles of
+a decoder job depend on which list engine runs each hypothesis and on how
+long the decodes take, so software can rely only on the order above.
+
+A decoder job stops on an abort of its ring or on an error response to a
+read or write of the job, and its decodes on every list engine are then
+stopped. From the cycle in which the decoder takes the stop, no verdict of
+the job is committed. A hit whose verdict has arrived and waits for that of
+an earlier hypothesis is therefore never written, and a candidate with two
+sizes reports no hit unless both were committed before the stop. The hit
+records of a stopped job are a prefix, in candidate order, of those it would
+have written had it run to its end. Its completion comes some time after
+the stop, once the list engines have let go of the job as the Decoder
+algorithm chapter (section Hypothesis hand-off) describes.
 
 Descriptors
 -----------
@@ -730,13 +731,11 @@ Every descriptor that the block consumes gets exactly one 16-byte completion
 record. Entry i of the completion ring is at CPL_BASE + 16 i, where CPL_BASE
 is formed from CPL_BASE_HI and CPL_BASE_LO, and the ring holds
 2\ :sup:`CPL_SIZE` entries. Records are written in the order in which jobs
-finish, one at a time, to the entry at CPL_TAIL. A decoder job that runs on
-both list engines still gets one record, written once both have finished
-with it (see `Decoder jobs`_). CPL_TAIL advances by one, modulo
-2\ :sup:`CPL_SIZE`, at the clock edge after the one at which the record's
-write response is accepted without error, because the response passes the
-registered output of the AXI4 manager, and JOBS_DONE counts at the same
-edge.
+finish, one at a time, to the entry at CPL_TAIL. CPL_TAIL advances by one,
+modulo 2\ :sup:`CPL_SIZE`, at the clock edge after the one at which the
+record's write response is accepted without error, because the response
+passes the registered output of the AXI4 manager, and JOBS_DONE counts at
+the same edge.
 
 The ring is full when (CPL_TAIL + 1) mod 2\ :sup:`CPL_SIZE` equals
 CPL_HEAD. A record is not written while the ring is full, and jobs that
@@ -830,11 +829,10 @@ the ring fetches nothing and dispatches nothing until the abort ends, and:
 
 * A job of ring r at an engine is stopped as soon as the engine can drop its
   state. The engine still waits for its own issued AXI4 transactions, writes
-  no further hit, and returns done with STATUS_ABORTED. A decoder job is
-  stopped on both list engines, and its hits follow the rules for a stopped
-  job in `Decoder jobs`_. A job that finished before the abort reached it
-  keeps the status it finished with, and so does a job whose completion is
-  already queued or being written.
+  no further hit, and returns done with STATUS_ABORTED. The hits of a
+  stopped decoder job follow `Decoder jobs`_. A job that finished before
+  the abort reached it keeps the status it finished with, and so does a job
+  whose completion is already queued or being written.
 * A descriptor held in the ring's holding slot completes with
   STATUS_ABORTED and its tag. A held descriptor that was found malformed or
   whose read failed keeps STATUS_BAD_DESC or STATUS_DESC_FETCH.
@@ -903,11 +901,8 @@ SLVERR and DECERR are treated alike. A job whose completion write fails
 still gets exactly one completion, the one that is written again.
 
 When a read of a SEARCH job gets an error response, the job stops as
-`Decoder jobs`_ describes. Which hits of earlier candidates are written
-depends on how many of their verdicts had been committed, but the records
-written are always a prefix in candidate order of those of a run without
-the error. No hit of the failing candidate or of a later one is written,
-and hit_count always equals the number of records written.
+`Decoder jobs`_ describes, and no hit of the failing candidate or of a later
+one is written.
 
 AXI4 manager
 ------------
@@ -1015,14 +1010,3 @@ outcome is as follows.
        arrived.
    * - A register read and a register write in one cycle
      - The read returns the value from before the write
-   * - A decoder job is stopped (abort or bus error) while the verdict of a
-       later hypothesis of the job waits for an earlier one
-     - The waiting verdict is discarded and its hit is not written. The
-       completion counts only the hit records written before the stop.
-   * - A decoder job is stopped while a buffer pair holds a hypothesis of
-       the job that is loaded and not started
-     - The hypothesis is not decoded. Its buffer pair is released, and the
-       job's completion is written once every buffer of the job is free.
-   * - Both list engines return a verdict in one cycle
-     - Both are taken. They are committed in hypothesis order, and the hit
-       records stay in candidate order.
