@@ -1124,10 +1124,9 @@ table up to the verdict. gal_srch therefore issues the gather and fill of
 the next hypothesis into a pair once that pair's end event has arrived, and
 holds the pair's build request until the verdict. At the verdict the pair
 passes to the new hypothesis without being released, and gal_srch keeps the
-finished hypothesis apart so that the verdict is matched to it. One pair of
-a list engine at a time is refilled ahead of its verdict. When the verdict
-arrives in the cycle of the refill itself, the build goes out with the
-gather and fill.
+finished hypothesis apart so that the verdict is matched to it. When the
+verdict arrives in the cycle of the refill itself, the build goes out with
+the gather and fill.
 
 The bound checkers check these rules. ``gal_srch_chk`` checks, for each
 list engine, that a start is accepted only while no decode runs, with at
@@ -1154,35 +1153,39 @@ Assignment
    for its verdict does not count. Within that list engine it takes the
    free pair whose built code (N, mode, K, E) equals its own, otherwise the
    lower-numbered free pair, and otherwise the ended pair built for its
-   code or else the lower-numbered ended pair. A hypothesis therefore never
-   waits while a list engine has a pair it can take. With the pair it gets
-   its number, the next value of the 8-bit hypothesis tag, and its gather,
-   fill and build are issued. Each list engine starts its loaded
-   pairs in number order. A hypothesis is assigned only while fewer than 8
-   hypotheses are assigned and not committed. A DECODE job is
-   one hypothesis and is assigned by the same rule. gal_srch runs the
-   hypotheses of one decoder job at a time, and the first hypotheses of the
-   next job can be assigned behind the last of the job before it.
+   code or else the lower-numbered ended pair. A hypothesis therefore waits
+   for a pair only while no list engine has one that it can take. With the
+   pair it gets its number, the next value of the 8-bit hypothesis tag, and
+   its gather, fill and build are issued, the build of an ended pair being
+   parked until the pair's verdict. A hypothesis is assigned only while
+   fewer than 8 hypotheses are assigned and not committed, and only once
+   gal_dma, gal_rrec and gal_cons have taken the requests of the hypothesis
+   before it and no parked build is due to go out. Each list engine starts
+   its loaded pairs in number order. A DECODE job is one hypothesis and is
+   assigned by the same rule. gal_srch runs the hypotheses of one decoder
+   job at a time, and the first hypotheses of the next job can be assigned
+   behind the last of the job before it.
 
 Verdict store
    ``gal_srch_store`` holds 8 entries, entry n mod 8 for number n (the low 3
    bits of the tag). An entry takes the hypothesis record at assignment and
    the verdict (hit flag, RNTI index, absolute metric and payload) when
-   gal_srch takes it from the list engine. The oldest number that is not
-   committed is committed as soon as its verdict is in, so verdicts are
-   committed in number order, whichever list engine returns them first. The
-   verdict of the oldest number is offered to the hit logic in the cycle
-   after gal_srch takes it, when the store's output register is free. A
-   verdict that arrives ahead of an older number waits in its entry and moves
-   to the output register once its number is the oldest and the register is
-   free. Committed verdicts go to the hit logic of the one-engine build,
-   which finishes each candidate in candidate order, keeps the better of two
-   passing sizes (the lower absolute metric, ties to the first size), drops
-   nested duplicates (same start CCE, size and RNTI as a hit already written)
-   and writes hits in candidate order. The hit logic takes the hypothesis
-   from the entry and no longer looks it up by pair. A number released
-   without a decode, an aborted verdict and every verdict of a stopped job
-   leave the store without reaching the hit logic.
+   gal_srch takes it from the list engine. The store takes a verdict or a
+   drop from each list engine in the same cycle. A number is committed when
+   its verdict leaves the entry for the store's output register, from which
+   the hit logic takes it. The oldest number that is not committed is
+   committed as soon as its verdict is in and the output register is free,
+   so verdicts are committed in number order, whichever list engine returns
+   them first. The verdict of the oldest number reaches the output register
+   in the cycle after gal_srch takes it, and a verdict that arrives ahead of
+   an older number waits in its entry. Committed verdicts go to the hit
+   logic of the one-engine build, which finishes each candidate in candidate
+   order, keeps the better of two passing sizes (the lower absolute metric,
+   ties to the first size), drops nested duplicates (same start CCE, size
+   and RNTI as a hit already written) and writes hits in candidate order.
+   The hit logic takes the hypothesis record from the store, not from the
+   pair. A number released without a decode, an aborted verdict and every
+   verdict of a stopped job leave the store without reaching the hit logic.
 
 Release
    A pair is released, or passed to the hypothesis refilled into it, at its
@@ -1193,16 +1196,17 @@ Stop
    An abort of the job's ring, a bus error of the job or a reset stops the
    job's decodes on both list engines. The commit point freezes in the cycle
    the stop is taken. From that cycle no verdict of the job is committed,
-   and its verdicts waiting in the store or arriving later are discarded, so
-   no hit of the job is written after the stop and no size is chosen
-   without its partner. Every started decode still returns exactly one
-   verdict, which is no hit when its own stop ends it. Every pair the job
-   holds is released by tag: a running pair at its verdict, a loaded pair
-   that has not started without a start, and a pair being filled once its
-   fill and build have returned. A number released without a decode is
-   marked done in the store. Only when the job holds no pair and no number
-   in the store is its one completion written, with the count of the hits
-   written.
+   its verdicts waiting in the store or arriving later are discarded, a
+   verdict of the job in the output register is withdrawn and the hit logic
+   drops the candidate of the job that it holds. No hit of the job is
+   written after the stop, and no size is chosen without its partner. Every
+   started decode still returns exactly one verdict, which is no hit when
+   its own stop ends it. Every pair the job holds is released by tag: a
+   running pair at its verdict, a loaded pair that has not started without a
+   start, and a pair being filled once its fill and build have returned. A
+   number released without a decode is marked done in the store. Only when
+   the job holds no pair, no number in the store and no candidate in the hit
+   logic is its one completion written, with the count of the hits written.
 
 The hand-off cannot deadlock. A number stays in the store until it is
 committed or discarded, and a decode keeps its number there until its
