@@ -295,28 +295,34 @@ verdict store:
      - Assertion
    * - nothing lost
      - no entry is overwritten before its number has left the store, a
-       number of a job that is not stopped leaves the store only by its
-       commit, and a job's busy flag clears only when none of its numbers is
-       left
+       number is discarded only when it was dropped, its verdict was aborted
+       or its job is stopped, and a job's busy flag is set exactly while the
+       store holds one of its numbers
    * - nothing duplicated
-     - no number is committed twice, and a committed verdict is the one
-       taken for that number
+     - no number is committed twice, and the record passed to the hit logic
+       carries the tag and job of the number committed
    * - commit order
      - a number is committed only when every older number has been
        committed or discarded
    * - stopped job
      - from the cycle in which a job's stop is taken, no number of that job
-       is committed
+       is committed or taken by the hit logic
    * - no overflow
      - never more than 8 numbers are assigned and not committed or
        discarded, and an assignment in a cycle with ``store_front_room``
        set never exceeds that
+   * - progress
+     - once the oldest number has its verdict, the hit logic takes it or the
+       store discards it within two cycles, unless the hit logic is not
+       ready
 
-The checker also asserts the rules of the store's inputs: at most one
-assignment a cycle, always with the next number, at most one verdict or drop
-a cycle for each list engine, only for a number that is assigned and has no
-verdict yet, and a stop flag that stays set from the stop until its job
-retires.
+The checker also asserts the rules of the store's inputs: an assignment
+only with room and always with the next number, a verdict or drop only for
+a number that is assigned and has no verdict yet, and a stop flag that stays
+set while the store holds a number of its job. Neither the checker nor the
+proof looks at the contents of a verdict (hit flag, RNTI index, metric and
+payload). Those are checked end to end by the top-level tests, which compare
+every hit record with the C model's.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -399,9 +405,13 @@ Proof
 ~~~~~
 
 ``make formal`` proves the rules of the table above on ``gal_srch_store``
-alone, in the task ``gal_srch_store``, with the rules of its inputs assumed.
-Each property is also a concurrent assertion in ``gal_srch_store_chk``, and
-the task passes only on its own ``DONE (PASS)`` line.
+alone by k-induction, with the rules of its inputs assumed, in the task
+``srch_store:order`` at two list engines and ``srch_store:order_e1`` at one.
+The task ``srch_store:cover`` reaches a full store with a verdict held in
+the output register, a stop that discards the number about to be committed
+and a commit with all 8 entries in use behind it. Each
+property is also a concurrent assertion in ``gal_srch_store_chk``, and each
+task passes only on its own ``DONE (PASS)`` line.
 
 Layout builds
 -------------
