@@ -23,23 +23,30 @@ its short CI form (see the known issues).
                 |             completion ring, coalescing           |
                 +----+--------------------------+-------------------+
                      | DECODE / SEARCH          | ENCODE
-                +----v------+             +-----v------+
-                |  gal_srch |             |  gal_enc   |<----+
-                +--+---+--+-+             +-----+------+     |
-          fill     |   |  |  build              |   masks     |
-          +--------+   |  +---------+           |             |
-     +----v-----+      |      +-----v-----+     |             |
-     | gal_rrec |      |      | gal_cons  |-----+-------------+
-     +----+-----+      |      +-----+-----+
-          | root LLRs  | start      | schedule, context
-     +----v------------v------------v-----------------------+
-     |  list engine: gal_tree -> gal_node -> gal_sort       |
-     |               ^---------- survivors ----+            |
-     |               gal_crc (per-path CRC, verdict)        |
-     +------------------------------------------------------+
-                gal_dma: AXI4 manager, 128-bit, 8 reads in flight
-                (descriptors, candidate lists, LLR gather, payloads,
-                 hit records, codewords, completions)
+        +------------v-------------+      +-----v------+
+        |  gal_srch   hypotheses,  |      |  gal_enc   |<-------------+
+        |  verdict store, hits     |      +-----+------+              |
+        +--+------------+-------+--+            | masks               |
+      fill |            |       | build         |                     |
+  +--------v-----+      |   +---v---------------v-------------+       |
+  |  gal_rrec    |      |   |  gal_cons                       |-------+
+  |  root LLRs,  |      |   |  schedules, contexts and        |
+  |  4 buffers   |      |   |  interleaver tables, 4 buffers  |
+  +-------+------+      |   +----------------+----------------+
+          |             |                    |
+          | root LLRs   | start, verdict     | schedule, context
+ +--------v-------------v--------------------v-------------------------------+
+ |  one root read, schedule read, start and verdict port per list engine     |
+ | +----------------------------------+ +----------------------------------+ |
+ | | list engine 0, pairs 0 and 1     | | list engine 1, pairs 2 and 3     | |
+ | | gal_tree -> gal_node -> gal_sort | | gal_tree -> gal_node -> gal_sort | |
+ | | ^---------- survivors ----+      | | ^---------- survivors ----+      | |
+ | | gal_crc (per-path CRC, verdict)  | | gal_crc (per-path CRC, verdict)  | |
+ | +----------------------------------+ +----------------------------------+ |
+ +---------------------------------------------------------------------------+
+      gal_dma: AXI4 manager, 128-bit, 8 reads in flight
+      (descriptors, candidate lists, the LLR gather of both list engines,
+       payloads, hit records, codewords, completions)
 ```
 
 The specification is in `doc/`: `interface.rst` (ports, registers, descriptors,
@@ -62,19 +69,29 @@ and runs). The register header for software is `sw/gal_regs.h`.
   REP, SPC and Type-I to Type-V nodes at sizes up to 32, at every list size.
 - Early end: gal_crc checks each node's bits off the list-step loop and stops
   the decode, like an abort and within 8 cycles, when every path is flagged
-  or the metric abandonment rule holds. The engine never waits for gal_crc
-  except for room in its 8-entry report queue. The rule compares the best
-  unflagged path's absolute metric with the reliability of its frozen
+  or the metric abandonment rule holds. A list engine never waits for
+  gal_crc except for room in its 8-entry report queue. The rule compares the
+  best unflagged path's absolute metric with the reliability of its frozen
   decisions. The descriptor's threshold field sets it, with a second value
   for punctured and shortened codes (zero disables it), and the default for
   software is 0x55005600 (`GAL_ABANDON_DEFAULT` in `sw/gal_regs.h`).
+- Two list engines in the shipped build, each a gal_tree, gal_node, gal_sort
+  and gal_crc (`gal_engine`), decode two hypotheses at a time. They share
+  gal_srch, the LLR gather of gal_dma, gal_rrec's fill and gal_cons's build,
+  and each has two buffer pairs of its own (a root buffer in gal_rrec and a
+  schedule buffer with the hypothesis context and interleaver table in
+  gal_cons). An 8-entry verdict store commits the verdicts in hypothesis
+  order, so hits are written in candidate order whichever list engine
+  finishes first, and a stopped job writes no hit after its stop. BUILD
+  bits 19:16 give the list engine count. The build `engine1`
+  (`LAYOUT_BUILD=engine1`) has one list engine.
 - The front end of the next hypothesis (gather, recovery, construction)
-  overlaps the running decode through two buffer pairs that carry the whole
-  hypothesis context. The engine takes the next hypothesis 1 cycle after a
-  decode's end while gal_crc sends the previous verdict, a pair takes the
-  gather of its next hypothesis from its decode's end rather than from the
-  verdict, and a hypothesis of the code that its buffer already holds keeps
-  the built schedule.
+  overlaps the running decode through the buffer pairs, which carry the
+  whole hypothesis context. A list engine takes its next hypothesis 1 cycle
+  after a decode's end while gal_crc sends the previous verdict, a pair
+  takes the gather of its next hypothesis from its decode's end rather than
+  from the verdict, and a hypothesis of the code that its pair already holds
+  keeps the built schedule.
 - SEARCH jobs: candidate list fetch and check, duplicate merging, both
   payload sizes back to back, the better of two passing sizes, nested
   duplicate hits dropped, hits in candidate order.
