@@ -442,8 +442,10 @@ the job is committed. A hit whose verdict has arrived and waits for that of
 an earlier hypothesis is therefore never written, and a candidate with two
 sizes reports no hit unless both were committed before the stop. The hit
 records of a stopped job are a prefix, in candidate order, of those it would
-have written had it run to its end. Its completion comes some time after
-the stop, once the list engines have let go of the job as the Decoder
+have written had it run to its end. A hit record write that the decoder
+issued before the stop can still appear on the AXI4 write channel after it,
+for example while ``awready`` is low. The job's completion comes some time
+after the stop, once the list engines have let go of the job as the Decoder
 algorithm chapter (section Hypothesis hand-off) describes.
 
 Descriptors
