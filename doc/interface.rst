@@ -16,8 +16,9 @@ checks descriptors and writes completions, ``gal_dma`` is the AXI4 manager,
 the decoder engine (``gal_srch`` and the list engines behind it) runs DECODE
 and SEARCH jobs, and the encoder (``gal_enc``) runs ENCODE jobs beside it.
 The shipped build has two identical list engines, which share one front end
-and decode two hypotheses at a time. The build ``engine1`` has one. In this chapter an engine is the decoder or the encoder, and a list
-engine is one of the decoder's list decoders. The decoder arithmetic is
+and decode two hypotheses at a time. The build ``engine1`` has one. In
+this chapter an engine is the decoder or the encoder, and a list engine is
+one of the decoder's list decoders. The decoder arithmetic is
 defined in the decoder algorithm chapter of this documentation.
 
 All multi-byte fields in memory and in registers are little-endian. Bit 0 of
