@@ -1186,6 +1186,10 @@ Verdict store
    The hit logic takes the hypothesis record from the store, not from the
    pair. A number released without a decode, an aborted verdict and every
    verdict of a stopped job leave the store without reaching the hit logic.
+   Numbers leave the store in number order only, a discarded one too, once
+   it is the oldest and its verdict or release is in. An entry is therefore
+   never given to a new number while an older number holds it, and room for
+   an assignment is counted from the numbers that have not left.
 
 Release
    A pair is released, or passed to the hypothesis refilled into it, at its
@@ -1194,8 +1198,9 @@ Release
 
 Stop
    An abort of the job's ring, a bus error of the job or a reset stops the
-   job's decodes on both list engines. The commit point freezes in the cycle
-   the stop is taken. From that cycle no verdict of the job is committed,
+   job's decodes on both list engines. The commit point of that job freezes
+   in the cycle the stop is taken, and the verdicts of other jobs are
+   committed as before. From that cycle no verdict of the job is committed,
    its verdicts waiting in the store or arriving later are discarded, a
    verdict of the job in the output register is withdrawn and the hit logic
    drops the candidate of the job that it holds. No hit of the job is
