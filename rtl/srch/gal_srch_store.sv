@@ -95,8 +95,8 @@ module gal_srch_store
   assign head = commit_tag_q[VerdictIdxW-1:0];
   assign head_stopped = job_stop[entry_hyp_q[head].job];
 
-  // A clean verdict for the oldest number goes straight to the output register when that is
-  // free, so an in-order verdict reaches the hit logic one cycle after it is taken. A dropped
+  // a clean verdict for the oldest number goes straight to the output register when that is
+  // free, so an in-order verdict reaches the hit logic one cycle after it is taken. a dropped
   // number, an aborted verdict and a verdict of a stopped job still pass through the entry.
   always_comb begin
     bypass_result = '0;
@@ -118,7 +118,7 @@ module gal_srch_store
   assign head_bypass = (|head_verdict) && entry_assigned_q[head] && !head_stopped;
   assign head_ready = entry_assigned_q[head] && entry_done_q[head];
 
-  // A stop withdraws a verdict waiting in the output register, so store_hit_valid can fall
+  // a stop withdraws a verdict waiting in the output register, so store_hit_valid can fall
   // without a transfer. job_stop reaches the valid combinationally because nothing of a stopped
   // job may be taken from its stop cycle on.
   assign out_stopped = out_valid_q && job_stop[out_hyp_q.job];
