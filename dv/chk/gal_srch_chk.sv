@@ -77,7 +77,10 @@ module gal_srch_chk
     input logic          [ SrchJobIdxW-1:0] hit_job,
     input gal_srch_hyp_t                    pair_hyp      [  SrchPairs],
     input logic          [ EngineCount-1:0] held_valid,
-    input gal_srch_hyp_t                    held_hyp      [EngineCount]
+    input gal_srch_hyp_t                    held_hyp      [EngineCount],
+    input logic          [SrchJobSlots-1:0] job_stop,
+    input gal_srch_hyp_t                    ready_hyp,
+    input gal_code_rsp_t                    ready_rsp
 );
 
   localparam int unsigned OrderDepth = SrchJobSlots + 2;
@@ -546,6 +549,250 @@ module gal_srch_chk
     else $error("%m: engine start offered for an aborted job");
   end
 
+  // pair choice, recomputed from the pair, engine and build events on the ports
+  typedef struct packed {
+    logic [LogNW-1:0] n_log2;
+    gal_rm_mode_e     mode;
+    logic [DciKW-1:0] k;
+    logic [EW-1:0]    e;
+  } code_t;
+
+  logic        [  SrchPairs-1:0] rule_busy_q;
+  logic        [  SrchPairs-1:0] rule_ended_q;
+  logic        [  SrchPairs-1:0] rule_refill_q;
+  logic        [  SrchPairs-1:0] rule_code_valid_q;
+  code_t                         rule_code_q       [  SrchPairs];
+  logic        [    HypTagW-1:0] rule_tag_q        [  SrchPairs];
+  logic        [EngineCount-1:0] rule_park_q;
+  logic        [   PairIdxW-1:0] rule_park_pair_q  [EngineCount];
+  logic        [    HypTagW-1:0] rule_park_tag_q   [EngineCount];
+  int unsigned                   rule_load_q       [EngineCount];
+
+  code_t                         hyp_code;
+  logic        [  SrchPairs-1:0] pair_verdict;
+  logic        [  SrchPairs-1:0] pair_match;
+  logic        [  SrchPairs-1:0] run_pair;
+  logic        [EngineCount-1:0] engine_refilled;
+  logic        [EngineCount-1:0] engine_parked;
+  logic        [EngineCount-1:0] engine_can_take;
+  logic        [   PairIdxW-1:0] engine_pair       [EngineCount];
+  logic        [ EngineIdxW-1:0] expect_engine;
+  logic                          expect_found;
+  logic                          park_leaving;
+  logic                          hyp_ready;
+
+  logic                          assign_seen_q;
+  logic        [    HypTagW-1:0] assign_tag_q;
+  logic        [EngineCount-1:0] assign_can_take_q;
+  logic        [ EngineIdxW-1:0] assign_engine_q;
+  logic        [   PairIdxW-1:0] assign_pair_q     [EngineCount];
+  logic        [  SrchPairs-1:0] assign_held_q;
+  logic        [ EngineIdxW-1:0] fill_engine;
+
+  assign hyp_code = '{
+          n_log2: ready_rsp.n_log2,
+          mode: ready_rsp.mode,
+          k: DciKW'(ready_hyp.a) + DciKW'(DciCrcW),
+          e: ready_hyp.e
+      };
+
+  always_comb begin
+    for (int p = 0; p < SrchPairs; p++) begin
+      int unsigned e;
+      e = p / PairsPerEngine;
+      run_pair[p] = (pair_of(e, engine_start_q[e].buffer) == p);
+      pair_verdict[p] = verdict_take[e] && (int'(crc_srch_verdict[e].buffer) == p % PairsPerEngine);
+      pair_match[p] = rule_code_valid_q[p] && (rule_code_q[p] == hyp_code);
+    end
+  end
+
+  // a parked build counts as left from the cycle it shows on the build port
+  always_comb begin
+    park_leaving = 1'b0;
+    for (int e = 0; e < EngineCount; e++) begin
+      int unsigned first;
+      logic [PairsPerEngine-1:0] free;
+      logic [PairsPerEngine-1:0] ended;
+      logic [PairsPerEngine-1:0] match;
+      first = PairsPerEngine * e;
+      engine_refilled[e] = 1'b0;
+      for (int b = 0; b < PairsPerEngine; b++) begin
+        free[b] = !rule_busy_q[first+b];
+        ended[b] = rule_busy_q[first+b] && rule_ended_q[first+b];
+        match[b] = pair_match[first+b];
+        engine_refilled[e] = engine_refilled[e] || rule_refill_q[first+b];
+      end
+      engine_parked[e] = rule_park_q[e] &&
+          !(srch_cons_build_valid && (srch_cons_build.buffer == rule_park_pair_q[e]) &&
+            (srch_cons_build.ctx.tag == rule_park_tag_q[e]));
+      if (engine_refilled[e] || engine_parked[e]) begin
+        ended = '0;
+      end
+      engine_can_take[e] = (free != '0) || (ended != '0);
+
+      // matching free pair, lower free pair, matching ended pair, lower ended pair
+      engine_pair[e] = PairIdxW'(first);
+      if ((free & match) != '0) begin
+        engine_pair[e] = PairIdxW'(first + ((free[0] && match[0]) ? 0 : 1));
+      end else if (free != '0) begin
+        engine_pair[e] = PairIdxW'(first + (free[0] ? 0 : 1));
+      end else if ((ended & match) != '0) begin
+        engine_pair[e] = PairIdxW'(first + ((ended[0] && match[0]) ? 0 : 1));
+      end else if (ended != '0) begin
+        engine_pair[e] = PairIdxW'(first + (ended[0] ? 0 : 1));
+      end
+
+      // a parked build whose verdict is in takes the free build port in this cycle
+      if (engine_parked[e] && !srch_cons_build_valid) begin
+        logic resolved;
+        resolved = !engine_refilled[e];
+        for (int b = 0; b < PairsPerEngine; b++) begin
+          if (rule_refill_q[first+b] && pair_verdict[first+b]) begin
+            resolved = 1'b1;
+          end
+        end
+        park_leaving = park_leaving || resolved;
+      end
+    end
+  end
+
+  // fewest hypotheses loaded or running, engine 0 on a tie
+  always_comb begin
+    expect_engine = '0;
+    expect_found  = 1'b0;
+    for (int e = 0; e < EngineCount; e++) begin
+      if (engine_can_take[e] &&
+          (!expect_found || (rule_load_q[e] < rule_load_q[int'(expect_engine)]))) begin
+        expect_engine = EngineIdxW'(e);
+        expect_found  = 1'b1;
+      end
+    end
+  end
+
+  assign hyp_ready   = ready_full && !job_stop[ready_hyp.job] && ready_rsp.valid_code;
+
+  // the pair of an assignment shows on the fill port in the next cycle
+  assign fill_engine = EngineIdxW'(int'(srch_rrec_fill.buffer) / PairsPerEngine);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assign_seen_q     <= 1'b0;
+      assign_tag_q      <= '0;
+      assign_can_take_q <= '0;
+      assign_engine_q   <= '0;
+      assign_held_q     <= '0;
+      for (int e = 0; e < EngineCount; e++) begin
+        assign_pair_q[e] <= '0;
+      end
+    end else begin
+      assign_seen_q     <= front_store_assign_valid;
+      assign_tag_q      <= front_store_assign_hyp.tag;
+      assign_can_take_q <= engine_can_take;
+      assign_engine_q   <= expect_engine;
+      assign_held_q     <= rule_busy_q & rule_ended_q & ~pair_verdict;
+      for (int e = 0; e < EngineCount; e++) begin
+        assign_pair_q[e] <= engine_pair[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_busy_q       <= '0;
+      rule_ended_q      <= '0;
+      rule_refill_q     <= '0;
+      rule_code_valid_q <= '0;
+      rule_park_q       <= '0;
+      for (int e = 0; e < EngineCount; e++) begin
+        rule_load_q[e] <= 0;
+      end
+    end else begin
+      for (int p = 0; p < SrchPairs; p++) begin
+        int unsigned e;
+        logic assigned;
+        logic held;
+        logic refill;
+        logic dropped;
+        e = p / PairsPerEngine;
+        assigned = assign_seen_q && (int'(srch_rrec_fill.buffer) == p);
+        held = assigned && assign_held_q[p];
+        refill = rule_refill_q[p] || held;
+        dropped  = front_store_verdict_valid[e] && !verdict_take[e] && rule_busy_q[p] &&
+            (rule_tag_q[p] == front_store_verdict_tag[e]);
+
+        if (assigned) begin
+          rule_busy_q[p]       <= 1'b1;
+          rule_tag_q[p]        <= srch_rrec_fill.tag;
+          rule_code_valid_q[p] <= 1'b0;
+        end else if ((pair_verdict[p] && !refill) || dropped) begin
+          rule_busy_q[p] <= 1'b0;
+        end
+        rule_refill_q[p] <= refill && !pair_verdict[p];
+
+        if (pair_verdict[p]) begin
+          rule_ended_q[p] <= 1'b0;
+        end else if (tree_srch_end_valid[e] && engine_running_q[e] && run_pair[p]) begin
+          rule_ended_q[p] <= 1'b1;
+        end
+
+        if (cons_srch_built_valid && srch_cons_built_ready &&
+            (int'(cons_srch_built.buffer) == p)) begin
+          rule_code_valid_q[p] <= 1'b1;
+        end
+        if (srch_cons_build_valid && cons_srch_build_ready && (int'(srch_cons_build.buffer) == p)) begin
+          rule_code_q[p] <= '{
+              n_log2: srch_cons_build.ctx.n_log2,
+              mode: srch_cons_build.ctx.mode,
+              k: srch_cons_build.ctx.k,
+              e: srch_cons_build.ctx.e
+          };
+        end
+
+        if (held) begin
+          rule_park_q[e]      <= 1'b1;
+          rule_park_pair_q[e] <= PairIdxW'(p);
+          rule_park_tag_q[e]  <= srch_rrec_fill.tag;
+        end
+      end
+
+      for (int e = 0; e < EngineCount; e++) begin
+        if (rule_park_q[e] && !engine_parked[e]) begin
+          rule_park_q[e] <= 1'b0;
+        end
+        rule_load_q[e] <= rule_load_q[e] +
+            ((assign_seen_q && (int'(fill_engine) == e)) ? 1 : 0) -
+            ((tree_srch_end_valid[e] && engine_running_q[e]) ? 1 : 0) -
+            ((front_store_verdict_valid[e] && !verdict_take[e]) ? 1 : 0);
+      end
+    end
+  end
+
+  assign_engine_can_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   assign_seen_q |-> srch_rrec_fill_valid && (srch_rrec_fill.tag == assign_tag_q) &&
+                   assign_can_take_q[fill_engine])
+  else $error("%m: hypothesis assigned to a list engine that cannot take it");
+
+  assign_engine_least_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   assign_seen_q |-> (fill_engine == assign_engine_q))
+  else $error("%m: hypothesis not assigned to the least loaded list engine, engine 0 on a tie");
+
+  assign_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   assign_seen_q |-> (srch_rrec_fill.buffer == assign_pair_q[fill_engine]))
+  else $error("%m: hypothesis assigned a pair out of the order of choice");
+
+  // the gather, fill and build of an assignment each go out through one request register, so
+  // an assignment waits while the previous ones are still offered. a parked build that leaves
+  // in this cycle takes the build port, and the assignment waits that cycle for it
+  assign_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hyp_ready && (engine_can_take != '0) && store_front_room &&
+                   !srch_dma_gather_req_valid && !srch_rrec_fill_valid && !srch_cons_build_valid &&
+                   !park_leaving |-> front_store_assign_valid)
+  else $error("%m: hypothesis ready for assignment waits while a list engine can take it");
+
   done_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    srch_host_done_valid |-> (order_count_q > 0) &&
@@ -597,5 +844,7 @@ bind gal_srch gal_srch_chk u_gal_srch_chk (
     .hit_job       (u_hit.job_q),
     .pair_hyp      (u_front.pair_hyp_q),
     .held_valid    (u_front.held_valid_q),
-    .held_hyp      (u_front.held_hyp_q)
+    .held_hyp      (u_front.held_hyp_q),
+    .ready_hyp     (u_front.ready_hyp_q),
+    .ready_rsp     (u_front.ready_rsp_q)
 );
