@@ -284,6 +284,21 @@ Bound checkers
 ``gal_srch_chk`` checks the hand-off rules of the Decoder algorithm chapter
 (section Hypothesis hand-off) for each list engine on its own, on that list
 engine's start, end, abort and verdict handshakes and its two buffer pairs.
+It also checks the assignment rule of that section. The checker keeps its own
+record of which pairs are free, ended, refilled ahead of a verdict or waiting
+for a parked build, the code each pair was built for and the hypotheses each
+list engine has loaded or running, all taken from the fill, build, built,
+start, end, verdict and drop events. From it the checker asserts that each
+assignment goes to a list engine that can take the hypothesis, to the one with
+fewer hypotheses loaded or running (list engine 0 on a tie), and to the pair
+that the order of the rule gives, which is read from the fill request of the
+next cycle. It also asserts that a hypothesis in the issue stage with a valid
+code and a job that is not stopped is assigned in any cycle in which a list
+engine can take it, the store has room, the gather, fill and build requests of
+the previous assignment have been taken, and no parked build takes the build
+port. An event changes this record from the next cycle, as it changes the pair
+state of gal_srch.
+
 ``gal_srch_store_chk`` is bound into ``gal_srch_store`` and checks the
 verdict store:
 
