@@ -733,8 +733,9 @@ in-flight rules of gal_dma_rd, the ring, dispatch and completion-ring rules of
 gal_host, the hand-shake, buffer, job and write rules of gal_srch, and the
 rules of the verdict store ``gal_srch_store`` (section Two list engines). The
 gal_srch job count is proved by k-induction with helper invariants on the job
-table, and the other gal_dma_rd, gal_host and gal_srch tasks are bounded at
-the depths given there. Each property and each helper invariant is also a
+table, the gal_srch buffer rules by k-induction with helper invariants on the
+pair and engine state, and the other gal_dma_rd, gal_host and gal_srch tasks
+are bounded at the depths given there. Each property and each helper invariant is also a
 concurrent assertion in the unit's bound checker. A task passes only on its
 own ``DONE (PASS)`` line. Tasks named in ``dv/formal/known_failures.txt`` are
 reported without failing the target, and the file lists none today. At L = 2

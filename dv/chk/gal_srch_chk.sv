@@ -80,7 +80,22 @@ module gal_srch_chk
     input gal_srch_hyp_t                    held_hyp      [EngineCount],
     input logic          [SrchJobSlots-1:0] job_stop,
     input gal_srch_hyp_t                    ready_hyp,
-    input gal_code_rsp_t                    ready_rsp
+    input gal_code_rsp_t                    ready_rsp,
+
+    input logic           [   SrchPairs-1:0] pair_filled,
+    input logic           [   SrchPairs-1:0] pair_built,
+    input logic           [   SrchPairs-1:0] pair_running,
+    input logic           [   SrchPairs-1:0] pair_ended,
+    input logic           [ EngineCount-1:0] held_buffer,
+    input logic           [ EngineCount-1:0] park_valid,
+    input gal_build_req_t                    park_build    [EngineCount],
+    input logic           [ EngineCount-1:0] run_buffer,
+    input logic           [ EngineCount-1:0] engine_busy,
+    input logic           [ EngineCount-1:0] engine_started,
+    input gal_srch_hyp_t                     code_hyp,
+    input logic           [             2:0] gen_state,
+    input logic           [ SrchJobIdxW-1:0] job_issue,
+    input logic           [SrchJobSlots-1:0] job_issued
 );
 
   localparam int unsigned OrderDepth = SrchJobSlots + 2;
@@ -793,6 +808,155 @@ module gal_srch_chk
                    !park_leaving |-> front_store_assign_valid)
   else $error("%m: hypothesis ready for assignment waits while a list engine can take it");
 
+  // helper invariants of the buffer proof, which closes by induction with them
+  logic fill_state_ok;
+  logic build_state_ok;
+  logic decode_state_ok;
+  logic engine_state_ok;
+  logic refill_state_ok;
+  logic hyp_jobs_ok;
+
+  always_comb begin
+    fill_state_ok   = 1'b1;
+    build_state_ok  = 1'b1;
+    decode_state_ok = 1'b1;
+    hyp_jobs_ok     = 1'b1;
+    for (int p = 0; p < SrchPairs; p++) begin
+      int unsigned e;
+      logic tag_ok;
+      logic held;
+      logic fill_offered;
+      logic build_offered;
+      logic parked;
+      e = p / PairsPerEngine;
+      held = held_valid[e] && (pair_of(e, held_buffer[e]) == p);
+      fill_offered = srch_rrec_fill_valid && (int'(srch_rrec_fill.buffer) == p);
+      build_offered = srch_cons_build_valid && (int'(srch_cons_build.buffer) == p);
+      parked = park_valid[e] && (int'(park_build[e].buffer) == p);
+
+      // fill
+      tag_ok = !fill_out_q[p] || (pair_busy[p] && !pair_filled[p] &&
+                                  (fill_tag_q[p] == pair_hyp[p].tag));
+      tag_ok = tag_ok && (!fill_offered || (pair_busy[p] && !pair_filled[p] &&
+                                            (srch_rrec_fill.tag == pair_hyp[p].tag)));
+      tag_ok = tag_ok && (!(pair_busy[p] && pair_filled[p]) || (fill_tag_q[p] == pair_hyp[p].tag));
+      tag_ok = tag_ok && (!(pair_busy[p] && !pair_filled[p]) || (fill_offered != fill_out_q[p]));
+      fill_state_ok = fill_state_ok && tag_ok;
+
+      // build
+      tag_ok = !build_out_q[p] || (pair_busy[p] && !pair_built[p] &&
+                                   (build_tag_q[p] == pair_hyp[p].tag));
+      tag_ok = tag_ok && (!build_offered || (pair_busy[p] && !pair_built[p] && !pair_running[p] &&
+                                             (srch_cons_build.ctx.tag == pair_hyp[p].tag)));
+      tag_ok = tag_ok && (!parked || (pair_busy[p] && !pair_built[p] &&
+                                      (park_build[e].ctx.tag == pair_hyp[p].tag)));
+      tag_ok = tag_ok && (!(pair_busy[p] && pair_built[p]) || (build_tag_q[p] == pair_hyp[p].tag));
+      tag_ok = tag_ok && (!(pair_busy[p] && !pair_built[p]) ||
+                          ((32'(build_offered) + 32'(build_out_q[p]) + 32'(parked)) == 1));
+      build_state_ok = build_state_ok && tag_ok;
+
+      // decode
+      if ((pair_running[p] && !pair_busy[p]) ||
+          (pair_running[p] && !held && !(pair_filled[p] && pair_built[p])) ||
+          (pair_ended[p] && !(pair_running[p] && engine_hold_q[p])) ||
+          (engine_hold_q[p] && !pair_running[p]) ||
+          (engine_hold_q[p] && !pair_ended[p] &&
+           !(engine_running_q[e] && (pair_of(
+              e, engine_start_q[e].buffer
+          ) == p)))) begin
+        decode_state_ok = 1'b0;
+      end
+
+      if (pair_busy[p] && !job_valid[pair_hyp[p].job]) begin
+        hyp_jobs_ok = 1'b0;
+      end
+    end
+
+    for (int e = 0; e < EngineCount; e++) begin
+      if (held_valid[e] && !job_valid[held_hyp[e].job]) begin
+        hyp_jobs_ok = 1'b0;
+      end
+    end
+    if ((code_full && !job_valid[code_hyp.job]) || (ready_full && !job_valid[ready_hyp.job])) begin
+      hyp_jobs_ok = 1'b0;
+    end
+    // GEN_IDLE is state 0
+    if ((gen_state != '0) && !(job_valid[job_issue] && !job_issued[job_issue])) begin
+      hyp_jobs_ok = 1'b0;
+    end
+  end
+
+  always_comb begin
+    engine_state_ok = 1'b1;
+    refill_state_ok = 1'b1;
+    for (int e = 0; e < EngineCount; e++) begin
+      int unsigned run_pair;
+      int unsigned start_pair;
+      int unsigned held_pair;
+      int unsigned park_pair;
+      int unsigned holds;
+      run_pair   = pair_of(e, run_buffer[e]);
+      start_pair = pair_of(e, srch_tree_start[e].buffer);
+      held_pair  = pair_of(e, held_buffer[e]);
+      park_pair  = int'(park_build[e].buffer);
+      holds      = int'(engine_hold_q[pair_of(e, 1'b0)]) + int'(engine_hold_q[pair_of(e, 1'b1)]);
+
+      // engine and verdicts due
+      if ((engine_running_q[e] != engine_started[e]) ||
+          (engine_busy[e] != (srch_tree_start_valid[e] || engine_started[e])) ||
+          (engine_running_q[e] && !((engine_start_q[e].buffer == run_buffer[e]) &&
+                                    engine_hold_q[run_pair] && !pair_ended[run_pair])) ||
+          (srch_tree_start_valid[e] &&
+           !((srch_tree_start[e].buffer == run_buffer[e]) && pair_running[start_pair] &&
+             !pair_ended[start_pair] && !engine_hold_q[start_pair] &&
+             (srch_tree_start[e].tag == pair_hyp[start_pair].tag))) ||
+          (verdict_count_q[e] != holds) ||
+          ((verdict_count_q[e] > 0) &&
+           !engine_hold_q[pair_of(
+              e, verdict_due_q[e][0].start.buffer
+          )]) || ((verdict_count_q[e] == 2) &&
+                  (verdict_due_q[e][1].start.buffer == verdict_due_q[e][0].start.buffer)) ||
+              (engine_running_q[e] && (verdict_count_q[e] > 0) && (verdict_count_q[e] <= 2) &&
+               (verdict_due_q[e][verdict_count_q[e]-1].start.buffer != engine_start_q[e].buffer))
+              ) begin
+        engine_state_ok = 1'b0;
+      end
+
+      // refill held for its verdict, and its parked build
+      if ((park_valid[e] && ((park_pair / PairsPerEngine) != e)) ||
+          (park_valid[e] && !held_valid[e] && pair_running[park_pair]) ||
+          (held_valid[e] && !(pair_busy[held_pair] && pair_running[held_pair] &&
+                              pair_ended[held_pair] && park_valid[e] &&
+                              (park_pair == held_pair)))) begin
+        refill_state_ok = 1'b0;
+      end
+    end
+  end
+
+  buffer_fill_state :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_state_ok)
+  else $error("%m: fill state of a pair differs from its fill and filled handshakes");
+
+  buffer_build_state :
+  assert property (@(posedge clk) disable iff (!rst_n) build_state_ok)
+  else $error("%m: build state of a pair differs from its build and built handshakes");
+
+  buffer_decode_state :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_state_ok)
+  else $error("%m: running or ended pair differs from the starts and verdicts on the ports");
+
+  buffer_engine_state :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_state_ok)
+  else $error("%m: engine state differs from its start, end and verdict handshakes");
+
+  buffer_refill_state :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_state_ok)
+  else $error("%m: refilled pair or parked build out of step");
+
+  hypotheses_of_valid_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) hyp_jobs_ok)
+  else $error("%m: hypothesis held for a job that is not in the job table");
+
   done_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    srch_host_done_valid |-> (order_count_q > 0) &&
@@ -846,5 +1010,19 @@ bind gal_srch gal_srch_chk u_gal_srch_chk (
     .held_valid    (u_front.held_valid_q),
     .held_hyp      (u_front.held_hyp_q),
     .ready_hyp     (u_front.ready_hyp_q),
-    .ready_rsp     (u_front.ready_rsp_q)
+    .ready_rsp     (u_front.ready_rsp_q),
+    .pair_filled   (u_front.pair_filled_q),
+    .pair_built    (u_front.pair_built_q),
+    .pair_running  (u_front.pair_running_q),
+    .pair_ended    (u_front.pair_ended_q),
+    .held_buffer   (u_front.held_buffer_q),
+    .park_valid    (u_front.park_valid_q),
+    .park_build    (u_front.park_build_q),
+    .run_buffer    (u_front.run_buffer_q),
+    .engine_busy   (u_front.engine_busy_q),
+    .engine_started(u_front.engine_started_q),
+    .code_hyp      (u_front.code_hyp_q),
+    .gen_state     (u_front.gen_state_q),
+    .job_issue     (job_issue_q),
+    .job_issued    (job_issued_q)
 );

@@ -11,8 +11,8 @@ bmc: mode bmc
 bmc: depth 27
 held: mode bmc
 held: depth 27
-buffers: mode bmc
-buffers: depth 27
+buffers: mode prove
+buffers: depth 3
 jobs: mode prove
 jobs: depth 3
 writes: mode bmc
@@ -21,7 +21,7 @@ cover: mode cover
 cover: depth 28
 bmc: timeout 3000
 held: timeout 3000
-buffers: timeout 3000
+buffers: timeout 600
 jobs: timeout 120
 writes: timeout 3000
 cover: timeout 1500
@@ -30,7 +30,7 @@ multiclock off
 [engines]
 bmc: abc bmc3
 held: abc bmc3
-buffers: abc bmc3
+buffers: smtbmc yices
 jobs: smtbmc yices
 writes: abc bmc3
 cover: smtbmc boolector

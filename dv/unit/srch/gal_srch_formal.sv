@@ -363,6 +363,133 @@ module gal_srch_formal
         end
         if (srch_eng_abort[e]) assert (engine_running_q[e]);
       end
+
+      // helper invariants for the induction step
+      for (int p = 0; p < SrchPairs; p++) begin
+        int unsigned e;
+        logic busy;
+        logic filled;
+        logic built;
+        logic running;
+        logic held;
+        logic fill_offered;
+        logic build_offered;
+        logic parked;
+        e = p / PairsPerEngine;
+        busy = u_dut.u_front.pair_busy_q[p];
+        filled = u_dut.u_front.pair_filled_q[p];
+        built = u_dut.u_front.pair_built_q[p];
+        running = u_dut.u_front.pair_running_q[p];
+        held = u_dut.u_front.held_valid_q[e] &&
+            (pair_index(e, u_dut.u_front.held_buffer_q[e]) == PairIdxW'(p));
+        fill_offered = srch_rrec_fill_valid && (srch_rrec_fill.buffer == PairIdxW'(p));
+        build_offered = srch_cons_build_valid && (srch_cons_build.buffer == PairIdxW'(p));
+        parked = u_dut.u_front.park_valid_q[e] &&
+            (u_dut.u_front.park_build_q[e].buffer == PairIdxW'(p));
+
+        // fill
+        if (fill_out_q[p]) begin
+          assert (busy && !filled && fill_tag_q[p] == u_dut.u_front.pair_hyp_q[p].tag);
+        end
+        if (fill_offered) begin
+          assert (busy && !filled && srch_rrec_fill.tag == u_dut.u_front.pair_hyp_q[p].tag);
+        end
+        if (busy && filled) assert (fill_tag_q[p] == u_dut.u_front.pair_hyp_q[p].tag);
+        if (busy && !filled) assert (fill_offered != fill_out_q[p]);
+
+        // build
+        if (build_out_q[p]) begin
+          assert (busy && !built && build_tag_q[p] == u_dut.u_front.pair_hyp_q[p].tag);
+        end
+        if (build_offered) begin
+          assert (busy && !built && !running &&
+                  srch_cons_build.ctx.tag == u_dut.u_front.pair_hyp_q[p].tag);
+        end
+        if (parked) begin
+          assert (busy && !built &&
+                  u_dut.u_front.park_build_q[e].ctx.tag == u_dut.u_front.pair_hyp_q[p].tag);
+        end
+        if (busy && built) assert (build_tag_q[p] == u_dut.u_front.pair_hyp_q[p].tag);
+        if (busy && !built) assert (32'(build_offered) + 32'(build_out_q[p]) + 32'(parked) == 1);
+
+        // decode
+        if (running) assert (busy);
+        if (running && !held) assert (filled && built);
+        if (u_dut.u_front.pair_ended_q[p]) assert (running && pair_hold_q[p]);
+        if (pair_hold_q[p]) assert (running);
+        if (pair_hold_q[p] && !u_dut.u_front.pair_ended_q[p]) begin
+          assert (engine_running_q[e] && pair_index(e, engine_start_q[e].buffer) == PairIdxW'(p));
+        end
+        if (busy) assert (u_dut.job_valid_q[u_dut.u_front.pair_hyp_q[p].job]);
+      end
+
+      for (int e = 0; e < EngineCount; e++) begin
+        logic [PairIdxW-1:0] run_pair;
+        logic [PairIdxW-1:0] start_pair;
+        logic [PairIdxW-1:0] held_pair;
+        logic [PairIdxW-1:0] park_pair;
+        run_pair = pair_index(e, u_dut.u_front.run_buffer_q[e]);
+        start_pair = pair_index(e, srch_tree_start[e].buffer);
+        held_pair = pair_index(e, u_dut.u_front.held_buffer_q[e]);
+        park_pair = u_dut.u_front.park_build_q[e].buffer;
+
+        // engine
+        assert (engine_running_q[e] == u_dut.u_front.engine_started_q[e]);
+        assert (u_dut.u_front.engine_busy_q[e] ==
+                (srch_tree_start_valid[e] || u_dut.u_front.engine_started_q[e]));
+        if (engine_running_q[e]) begin
+          assert (engine_start_q[e].buffer == u_dut.u_front.run_buffer_q[e] &&
+                  pair_hold_q[run_pair] && !u_dut.u_front.pair_ended_q[run_pair]);
+        end
+        if (srch_tree_start_valid[e]) begin
+          assert (srch_tree_start[e].buffer == u_dut.u_front.run_buffer_q[e] &&
+                  u_dut.u_front.pair_running_q[start_pair] &&
+                  !u_dut.u_front.pair_ended_q[start_pair] && !pair_hold_q[start_pair] &&
+                  srch_tree_start[e].tag == u_dut.u_front.pair_hyp_q[start_pair].tag);
+        end
+
+        // verdicts due
+        assert (32'(verdict_count_q[e]) ==
+                32'(pair_hold_q[pair_index(e, 1'b0)]) + 32'(pair_hold_q[pair_index(e, 1'b1)]));
+        if (verdict_count_q[e] != '0) assert (pair_hold_q[pair_index(e, verdict_due_q[e][0].buffer)]);
+        if (verdict_count_q[e] == 2'd2) begin
+          assert (verdict_due_q[e][1].buffer != verdict_due_q[e][0].buffer);
+        end
+        if (engine_running_q[e] && verdict_count_q[e] == 2'd1) begin
+          assert (verdict_due_q[e][0].buffer == engine_start_q[e].buffer);
+        end
+        if (engine_running_q[e] && verdict_count_q[e] == 2'd2) begin
+          assert (verdict_due_q[e][1].buffer == engine_start_q[e].buffer);
+        end
+
+        // refill held for its verdict, and its parked build
+        if (u_dut.u_front.park_valid_q[e]) begin
+          assert (32'(park_pair) / PairsPerEngine == e);
+          if (!u_dut.u_front.held_valid_q[e]) assert (!u_dut.u_front.pair_running_q[park_pair]);
+        end
+        if (u_dut.u_front.held_valid_q[e]) begin
+          assert (u_dut.job_valid_q[u_dut.u_front.held_hyp_q[e].job]);
+          assert (u_dut.u_front.pair_busy_q[held_pair] && u_dut.u_front.pair_running_q[held_pair] &&
+                  u_dut.u_front.pair_ended_q[held_pair] && u_dut.u_front.park_valid_q[e] &&
+                  park_pair == held_pair);
+        end
+      end
+
+      // jobs of the hypotheses in flight
+      if (u_dut.u_front.code_full_q) assert (u_dut.job_valid_q[u_dut.u_front.code_hyp_q.job]);
+      if (u_dut.u_front.ready_full_q) assert (u_dut.job_valid_q[u_dut.u_front.ready_hyp_q.job]);
+      // GEN_IDLE is state 0
+      if (u_dut.u_front.gen_state_q != '0) begin
+        assert (u_dut.job_valid_q[u_dut.job_issue_q] && !u_dut.job_issued_q[u_dut.job_issue_q]);
+      end
+      assert (u_dut.job_count_q <= SrchJobSlots);
+      if (srch_host_job_ready) assert (u_dut.job_count_q < SrchJobSlots);
+      assert (u_dut.job_tail_q == u_dut.job_head_q + SrchJobIdxW'(u_dut.job_count_q));
+      for (int j = 0; j < SrchJobSlots; j++) begin
+        assert (u_dut.job_valid_q[j] ==
+                ((SrchJobIdxW'(j) - u_dut.job_head_q) < SrchJobIdxW'(u_dut.job_count_q) ||
+                 u_dut.job_count_q == SrchJobSlots));
+      end
 `endif
 `ifdef GAL_SRCH_JOBS
       if (srch_host_done_valid) assert (jobs_out_q != '0);

@@ -47,7 +47,7 @@ them.
 | `host:completion` | BMC, 16 | abc bmc3 | CPL_HEAD and CPL_TAIL stay below the ring size, CPL_TAIL moves only by one with wrap or to 0 on a CPL_SIZE write, and no record is requested while the completion ring is full |
 | `host:cover` | cover, 16 | smtbmc yices | a dispatch, a ring head wrapping from 1 to 0, and the writer waiting on a full completion ring are reached |
 | `srch:held` | BMC, 27 | abc bmc3 | every gal_srch output, each engine's start included, stays valid and unchanged until taken |
-| `srch:buffers` | BMC, 27 | abc bmc3 | an idle gal_srch holds no buffer pair, code request or engine start, a pair is filled or built only while neither its engine nor another fill or build holds it, each engine starts only on a filled and built pair of its own with the same tag and is aborted only while running, and a number is assigned only while the verdict store has room |
+| `srch:buffers` | k-induction, 3 | smtbmc yices | an idle gal_srch holds no buffer pair, code request or engine start, a pair is filled or built only while neither its engine nor another fill or build holds it, each engine starts only on a filled and built pair of its own with the same tag and is aborted only while running, and a number is assigned only while the verdict store has room, with helper invariants that tie the fill, build, decode and refill state of each pair and engine in `gal_srch_front` to the handshakes the wrapper has seen, and each hypothesis in flight to a valid job |
 | `srch:jobs` | k-induction, 3 | smtbmc yices | a done is given only for an open job, and at most `SrchJobSlots` + 1 jobs are open, with three helper invariants: the open jobs are `job_count_q` plus a pending done, `job_count_q` stays within `SrchJobSlots` and below it while `srch_host_job_ready` is set, and the valid job slots are exactly the `job_count_q` slots from `job_head_q`, which is `job_count_q` behind `job_tail_q` |
 | `srch:writes` | BMC, 27 | abc bmc3 | no hit record is written for an aborted job, and no done overtakes a write response owed for that job |
 | `srch:cover` | cover, 28 | smtbmc boolector | a job that completes with one hit is reached |
@@ -111,6 +111,25 @@ cover task 6 s.
 
 The gal_srch job count is unbounded. Its helper invariants tie the open jobs
 to the job table, so the induction step closes at step 2 of 3.
+
+The gal_srch buffer rules are unbounded too. As a BMC task of depth 27 with
+abc bmc3, each step took about twice the processor time of the step before,
+because the solver had to rule out every order of fills, builds, starts and
+verdicts on both list engines anew at each depth. The fill and build rules of
+list engine 0, which takes the first hypotheses, and the rule on an idle
+gal_srch took most of it. The helper invariants of the task state, for each
+pair, that a fill or build offered or outstanding carries the pair's tag and
+comes only while the pair is busy and not yet filled or built, that a busy
+pair that is not built has exactly one of an offered, an outstanding or a
+parked build, and that a running pair is filled and built unless it is the
+pair refilled ahead of its verdict. For each list engine they tie the
+running decode, the offered start and the verdicts due to the pairs that
+gal_srch marks as running and ended, and the refilled pair to its parked
+build. Every hypothesis in flight and every busy pair belongs to a valid job,
+and the job table invariants of `srch:jobs` are asserted again. With these
+the induction step closes within depth 3. `make formal` runs the task with two
+list engines, and a run of the same task with `GAL_ENGINE_COUNT=1` passed as
+well. The same invariants are concurrent assertions in `gal_srch_chk`.
 
 The gal_sort proofs hold `gal_sort_core`, which `gal_sort` wraps with the
 package's struct ports. The core takes its sizes as parameters, with the
