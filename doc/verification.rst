@@ -297,7 +297,10 @@ code and a job that is not stopped is assigned in any cycle in which a list
 engine can take it, the store has room, the gather, fill and build requests of
 the previous assignment have been taken, and no parked build takes the build
 port. An event changes this record from the next cycle, as it changes the pair
-state of gal_srch.
+state of gal_srch. A one-line fault that ignores the code in the choice
+between two ended pairs, and one that lets a list engine take an ended pair
+while a parked build waits for the build port, both pass ``make test-srch``,
+so these two parts of the rule are asserted but not exercised by its runs.
 
 ``gal_srch_store_chk`` is bound into ``gal_srch_store`` and checks the
 verdict store:
