@@ -36,7 +36,7 @@ writes: abc bmc3
 cover: smtbmc boolector
 
 [script]
-bmc: read_slang -D GAL_SRCH_HELD -D GAL_SRCH_BUFFERS -D GAL_SRCH_JOBS -D GAL_SRCH_WRITES --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_store.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
+bmc: read_slang -D GAL_SRCH_HELD -D GAL_SRCH_JOBS -D GAL_SRCH_WRITES --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_store.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
 held: read_slang -D GAL_SRCH_HELD --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_store.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
 buffers: read_slang -D GAL_SRCH_BUFFERS --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_store.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv
 jobs: read_slang -D GAL_SRCH_JOBS --top gal_srch_formal gal_pkg.sv gal_srch_cand.sv gal_srch_front.sv gal_srch_store.sv gal_srch_hit.sv gal_srch.sv gal_srch_formal.sv

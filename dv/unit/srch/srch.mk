@@ -49,8 +49,8 @@ test-srch: $(SRCH_BUILD)/obj/Vgal_srch_tb
 	exit $$status
 
 # bounded proof of the checker invariants at depth 27 (a whole DECODE job with its record
-# completes at step 26), and the cover of that job. The build's defines are added to every
-# read_slang line, so the proof runs at the engine count of the build
+# completes at step 26), the buffer rules by induction, and the cover of that job. The build's
+# defines are added to every read_slang line, so the proof runs at the engine count of the build
 .PHONY: formal-srch
 
 SRCH_FORMAL_DEFINES := $(addprefix -D ,$(BUILD_DEFINES))
@@ -58,7 +58,7 @@ SRCH_FORMAL_DEFINES := $(addprefix -D ,$(BUILD_DEFINES))
 formal-srch:
 	@mkdir -p $(SRCH_BUILD)/formal
 	@status=0; \
-	for task in bmc cover; do \
+	for task in bmc buffers cover; do \
 	  if (cd dv/unit/srch && sby --dumpcfg gal_srch.sby $$task | \
 	    sed 's/^read_slang /read_slang $(SRCH_FORMAL_DEFINES) /' | \
 	    timeout 3600 sby -f -d $(CURDIR)/$(SRCH_BUILD)/formal/$$task) \
