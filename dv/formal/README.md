@@ -131,6 +131,27 @@ the induction step closes within depth 3. `make formal` runs the task with two
 list engines, and a run of the same task with `GAL_ENGINE_COUNT=1` passed as
 well. The same invariants are concurrent assertions in `gal_srch_chk`.
 
+Each gal_srch and gal_srch_store task was run alone by `dv/formal/prove.sh`,
+as `make formal` runs it, pinned to one core with `taskset` while other jobs
+used the other cores of the machine. The processor time is the user and
+system time of the whole run, elaboration included. With the buffer rules as
+a BMC task of depth 27, `srch:buffers` took 1,533 s of processor time and
+2,238 s of wall time against its bound of 3,000 s, and the eight tasks took
+1,986 s of processor time. With the buffer rules by k-induction they took the
+times below, 544 s in all. The other tasks did not change, and their times
+differ between the two runs by up to 48 s with the load.
+
+| task | wall time | processor time |
+|---|---|---|
+| `srch:held` | 224 s | 216 s |
+| `srch:buffers` | 8 s | 8 s |
+| `srch:jobs` | 7 s | 7 s |
+| `srch:writes` | 196 s | 194 s |
+| `srch:cover` | 71 s | 71 s |
+| `srch_store:order` | 21 s | 21 s |
+| `srch_store:order_e1` | 15 s | 15 s |
+| `srch_store:cover` | 12 s | 12 s |
+
 The gal_sort proofs hold `gal_sort_core`, which `gal_sort` wraps with the
 package's struct ports. The core takes its sizes as parameters, with the
 package values as defaults.
