@@ -284,6 +284,24 @@ Bound checkers
 ``gal_srch_chk`` checks the hand-off rules of the Decoder algorithm chapter
 (section Hypothesis hand-off) for each list engine on its own, on that list
 engine's start, end, abort and verdict handshakes and its two buffer pairs.
+It also checks the assignment rule of that section. The checker keeps its own
+record of which pairs are free, ended, refilled ahead of a verdict or waiting
+for a parked build, the code each pair was built for and the hypotheses each
+list engine has loaded or running, all taken from the fill, build, built,
+start, end, verdict and drop events. From it the checker asserts that each
+assignment goes to a list engine that can take the hypothesis, to the one with
+fewer hypotheses loaded or running (list engine 0 on a tie), and to the pair
+that the order of the rule gives, which is read from the fill request of the
+next cycle. It also asserts that a hypothesis in the issue stage with a valid
+code and a job that is not stopped is assigned in any cycle in which a list
+engine can take it, the store has room, the gather, fill and build requests of
+the previous assignment have been taken, and no parked build takes the build
+port. An event changes this record from the next cycle, as it changes the pair
+state of gal_srch. A one-line fault that ignores the code in the choice
+between two ended pairs, and one that lets a list engine take an ended pair
+while a parked build waits for the build port, both pass ``make test-srch``,
+so these two parts of the rule are asserted but not exercised by its runs.
+
 ``gal_srch_store_chk`` is bound into ``gal_srch_store`` and checks the
 verdict store:
 
@@ -728,8 +746,9 @@ in-flight rules of gal_dma_rd, the ring, dispatch and completion-ring rules of
 gal_host, the hand-shake, buffer, job and write rules of gal_srch, and the
 rules of the verdict store ``gal_srch_store`` (section Two list engines). The
 gal_srch job count is proved by k-induction with helper invariants on the job
-table, and the other gal_dma_rd, gal_host and gal_srch tasks are bounded at
-the depths given there. Each property and each helper invariant is also a
+table, the gal_srch buffer rules by k-induction with helper invariants on the
+pair and engine state, and the other gal_dma_rd, gal_host and gal_srch tasks
+are bounded at the depths given there. Each property and each helper invariant is also a
 concurrent assertion in the unit's bound checker. A task passes only on its
 own ``DONE (PASS)`` line. Tasks named in ``dv/formal/known_failures.txt`` are
 reported without failing the target, and the file lists none today. At L = 2

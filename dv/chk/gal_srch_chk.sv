@@ -77,7 +77,25 @@ module gal_srch_chk
     input logic          [ SrchJobIdxW-1:0] hit_job,
     input gal_srch_hyp_t                    pair_hyp      [  SrchPairs],
     input logic          [ EngineCount-1:0] held_valid,
-    input gal_srch_hyp_t                    held_hyp      [EngineCount]
+    input gal_srch_hyp_t                    held_hyp      [EngineCount],
+    input logic          [SrchJobSlots-1:0] job_stop,
+    input gal_srch_hyp_t                    ready_hyp,
+    input gal_code_rsp_t                    ready_rsp,
+
+    input logic           [   SrchPairs-1:0] pair_filled,
+    input logic           [   SrchPairs-1:0] pair_built,
+    input logic           [   SrchPairs-1:0] pair_running,
+    input logic           [   SrchPairs-1:0] pair_ended,
+    input logic           [ EngineCount-1:0] held_buffer,
+    input logic           [ EngineCount-1:0] park_valid,
+    input gal_build_req_t                    park_build    [EngineCount],
+    input logic           [ EngineCount-1:0] run_buffer,
+    input logic           [ EngineCount-1:0] engine_busy,
+    input logic           [ EngineCount-1:0] engine_started,
+    input gal_srch_hyp_t                     code_hyp,
+    input logic           [             2:0] gen_state,
+    input logic           [ SrchJobIdxW-1:0] job_issue,
+    input logic           [SrchJobSlots-1:0] job_issued
 );
 
   localparam int unsigned OrderDepth = SrchJobSlots + 2;
@@ -546,6 +564,399 @@ module gal_srch_chk
     else $error("%m: engine start offered for an aborted job");
   end
 
+  // pair choice, recomputed from the pair, engine and build events on the ports
+  typedef struct packed {
+    logic [LogNW-1:0] n_log2;
+    gal_rm_mode_e     mode;
+    logic [DciKW-1:0] k;
+    logic [EW-1:0]    e;
+  } code_t;
+
+  logic        [  SrchPairs-1:0] rule_busy_q;
+  logic        [  SrchPairs-1:0] rule_ended_q;
+  logic        [  SrchPairs-1:0] rule_refill_q;
+  logic        [  SrchPairs-1:0] rule_code_valid_q;
+  code_t                         rule_code_q       [  SrchPairs];
+  logic        [    HypTagW-1:0] rule_tag_q        [  SrchPairs];
+  logic        [EngineCount-1:0] rule_park_q;
+  logic        [   PairIdxW-1:0] rule_park_pair_q  [EngineCount];
+  logic        [    HypTagW-1:0] rule_park_tag_q   [EngineCount];
+  int unsigned                   rule_load_q       [EngineCount];
+
+  code_t                         hyp_code;
+  logic        [  SrchPairs-1:0] pair_verdict;
+  logic        [  SrchPairs-1:0] pair_match;
+  logic        [  SrchPairs-1:0] run_pair;
+  logic        [EngineCount-1:0] engine_refilled;
+  logic        [EngineCount-1:0] engine_parked;
+  logic        [EngineCount-1:0] engine_can_take;
+  logic        [   PairIdxW-1:0] engine_pair       [EngineCount];
+  logic        [ EngineIdxW-1:0] expect_engine;
+  logic                          expect_found;
+  logic                          park_leaving;
+  logic                          hyp_ready;
+
+  logic                          assign_seen_q;
+  logic        [    HypTagW-1:0] assign_tag_q;
+  logic        [EngineCount-1:0] assign_can_take_q;
+  logic        [ EngineIdxW-1:0] assign_engine_q;
+  logic        [   PairIdxW-1:0] assign_pair_q     [EngineCount];
+  logic        [  SrchPairs-1:0] assign_held_q;
+  logic        [ EngineIdxW-1:0] fill_engine;
+
+  assign hyp_code = '{
+          n_log2: ready_rsp.n_log2,
+          mode: ready_rsp.mode,
+          k: DciKW'(ready_hyp.a) + DciKW'(DciCrcW),
+          e: ready_hyp.e
+      };
+
+  always_comb begin
+    for (int p = 0; p < SrchPairs; p++) begin
+      int unsigned e;
+      e = p / PairsPerEngine;
+      run_pair[p] = (pair_of(e, engine_start_q[e].buffer) == p);
+      pair_verdict[p] = verdict_take[e] && (int'(crc_srch_verdict[e].buffer) == p % PairsPerEngine);
+      pair_match[p] = rule_code_valid_q[p] && (rule_code_q[p] == hyp_code);
+    end
+  end
+
+  // a parked build counts as left from the cycle it shows on the build port
+  always_comb begin
+    park_leaving = 1'b0;
+    for (int e = 0; e < EngineCount; e++) begin
+      int unsigned first;
+      logic [PairsPerEngine-1:0] free;
+      logic [PairsPerEngine-1:0] ended;
+      logic [PairsPerEngine-1:0] match;
+      first = PairsPerEngine * e;
+      engine_refilled[e] = 1'b0;
+      for (int b = 0; b < PairsPerEngine; b++) begin
+        free[b] = !rule_busy_q[first+b];
+        ended[b] = rule_busy_q[first+b] && rule_ended_q[first+b];
+        match[b] = pair_match[first+b];
+        engine_refilled[e] = engine_refilled[e] || rule_refill_q[first+b];
+      end
+      engine_parked[e] = rule_park_q[e] &&
+          !(srch_cons_build_valid && (srch_cons_build.buffer == rule_park_pair_q[e]) &&
+            (srch_cons_build.ctx.tag == rule_park_tag_q[e]));
+      if (engine_refilled[e] || engine_parked[e]) begin
+        ended = '0;
+      end
+      engine_can_take[e] = (free != '0) || (ended != '0);
+
+      // matching free pair, lower free pair, matching ended pair, lower ended pair
+      engine_pair[e] = PairIdxW'(first);
+      if ((free & match) != '0) begin
+        engine_pair[e] = PairIdxW'(first + ((free[0] && match[0]) ? 0 : 1));
+      end else if (free != '0) begin
+        engine_pair[e] = PairIdxW'(first + (free[0] ? 0 : 1));
+      end else if ((ended & match) != '0) begin
+        engine_pair[e] = PairIdxW'(first + ((ended[0] && match[0]) ? 0 : 1));
+      end else if (ended != '0) begin
+        engine_pair[e] = PairIdxW'(first + (ended[0] ? 0 : 1));
+      end
+
+      // a parked build whose verdict is in takes the free build port in this cycle
+      if (engine_parked[e] && !srch_cons_build_valid) begin
+        logic resolved;
+        resolved = !engine_refilled[e];
+        for (int b = 0; b < PairsPerEngine; b++) begin
+          if (rule_refill_q[first+b] && pair_verdict[first+b]) begin
+            resolved = 1'b1;
+          end
+        end
+        park_leaving = park_leaving || resolved;
+      end
+    end
+  end
+
+  // fewest hypotheses loaded or running, engine 0 on a tie
+  always_comb begin
+    expect_engine = '0;
+    expect_found  = 1'b0;
+    for (int e = 0; e < EngineCount; e++) begin
+      if (engine_can_take[e] &&
+          (!expect_found || (rule_load_q[e] < rule_load_q[int'(expect_engine)]))) begin
+        expect_engine = EngineIdxW'(e);
+        expect_found  = 1'b1;
+      end
+    end
+  end
+
+  assign hyp_ready   = ready_full && !job_stop[ready_hyp.job] && ready_rsp.valid_code;
+
+  // the pair of an assignment shows on the fill port in the next cycle
+  assign fill_engine = EngineIdxW'(int'(srch_rrec_fill.buffer) / PairsPerEngine);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assign_seen_q     <= 1'b0;
+      assign_tag_q      <= '0;
+      assign_can_take_q <= '0;
+      assign_engine_q   <= '0;
+      assign_held_q     <= '0;
+      for (int e = 0; e < EngineCount; e++) begin
+        assign_pair_q[e] <= '0;
+      end
+    end else begin
+      assign_seen_q     <= front_store_assign_valid;
+      assign_tag_q      <= front_store_assign_hyp.tag;
+      assign_can_take_q <= engine_can_take;
+      assign_engine_q   <= expect_engine;
+      assign_held_q     <= rule_busy_q & rule_ended_q & ~pair_verdict;
+      for (int e = 0; e < EngineCount; e++) begin
+        assign_pair_q[e] <= engine_pair[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_busy_q       <= '0;
+      rule_ended_q      <= '0;
+      rule_refill_q     <= '0;
+      rule_code_valid_q <= '0;
+      rule_park_q       <= '0;
+      for (int e = 0; e < EngineCount; e++) begin
+        rule_load_q[e] <= 0;
+      end
+    end else begin
+      for (int p = 0; p < SrchPairs; p++) begin
+        int unsigned e;
+        logic assigned;
+        logic held;
+        logic refill;
+        logic dropped;
+        e = p / PairsPerEngine;
+        assigned = assign_seen_q && (int'(srch_rrec_fill.buffer) == p);
+        held = assigned && assign_held_q[p];
+        refill = rule_refill_q[p] || held;
+        dropped  = front_store_verdict_valid[e] && !verdict_take[e] && rule_busy_q[p] &&
+            (rule_tag_q[p] == front_store_verdict_tag[e]);
+
+        if (assigned) begin
+          rule_busy_q[p]       <= 1'b1;
+          rule_tag_q[p]        <= srch_rrec_fill.tag;
+          rule_code_valid_q[p] <= 1'b0;
+        end else if ((pair_verdict[p] && !refill) || dropped) begin
+          rule_busy_q[p] <= 1'b0;
+        end
+        rule_refill_q[p] <= refill && !pair_verdict[p];
+
+        if (pair_verdict[p]) begin
+          rule_ended_q[p] <= 1'b0;
+        end else if (tree_srch_end_valid[e] && engine_running_q[e] && run_pair[p]) begin
+          rule_ended_q[p] <= 1'b1;
+        end
+
+        if (cons_srch_built_valid && srch_cons_built_ready &&
+            (int'(cons_srch_built.buffer) == p)) begin
+          rule_code_valid_q[p] <= 1'b1;
+        end
+        if (srch_cons_build_valid && cons_srch_build_ready && (int'(srch_cons_build.buffer) == p)) begin
+          rule_code_q[p] <= '{
+              n_log2: srch_cons_build.ctx.n_log2,
+              mode: srch_cons_build.ctx.mode,
+              k: srch_cons_build.ctx.k,
+              e: srch_cons_build.ctx.e
+          };
+        end
+
+        if (held) begin
+          rule_park_q[e]      <= 1'b1;
+          rule_park_pair_q[e] <= PairIdxW'(p);
+          rule_park_tag_q[e]  <= srch_rrec_fill.tag;
+        end
+      end
+
+      for (int e = 0; e < EngineCount; e++) begin
+        if (rule_park_q[e] && !engine_parked[e]) begin
+          rule_park_q[e] <= 1'b0;
+        end
+        rule_load_q[e] <= rule_load_q[e] +
+            ((assign_seen_q && (int'(fill_engine) == e)) ? 1 : 0) -
+            ((tree_srch_end_valid[e] && engine_running_q[e]) ? 1 : 0) -
+            ((front_store_verdict_valid[e] && !verdict_take[e]) ? 1 : 0);
+      end
+    end
+  end
+
+  assign_engine_can_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   assign_seen_q |-> srch_rrec_fill_valid && (srch_rrec_fill.tag == assign_tag_q) &&
+                   assign_can_take_q[fill_engine])
+  else $error("%m: hypothesis assigned to a list engine that cannot take it");
+
+  assign_engine_least_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   assign_seen_q |-> (fill_engine == assign_engine_q))
+  else $error("%m: hypothesis not assigned to the least loaded list engine, engine 0 on a tie");
+
+  assign_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   assign_seen_q |-> (srch_rrec_fill.buffer == assign_pair_q[fill_engine]))
+  else $error("%m: hypothesis assigned a pair out of the order of choice");
+
+  // the gather, fill and build of an assignment each go out through one request register, so
+  // an assignment waits while the previous ones are still offered. a parked build that leaves
+  // in this cycle takes the build port, and the assignment waits that cycle for it
+  assign_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hyp_ready && (engine_can_take != '0) && store_front_room &&
+                   !srch_dma_gather_req_valid && !srch_rrec_fill_valid && !srch_cons_build_valid &&
+                   !park_leaving |-> front_store_assign_valid)
+  else $error("%m: hypothesis ready for assignment waits while a list engine can take it");
+
+  // helper invariants of the buffer proof, which closes by induction with them
+  logic fill_state_ok;
+  logic build_state_ok;
+  logic decode_state_ok;
+  logic engine_state_ok;
+  logic refill_state_ok;
+  logic hyp_jobs_ok;
+
+  always_comb begin
+    fill_state_ok   = 1'b1;
+    build_state_ok  = 1'b1;
+    decode_state_ok = 1'b1;
+    hyp_jobs_ok     = 1'b1;
+    for (int p = 0; p < SrchPairs; p++) begin
+      int unsigned e;
+      logic tag_ok;
+      logic held;
+      logic fill_offered;
+      logic build_offered;
+      logic parked;
+      e = p / PairsPerEngine;
+      held = held_valid[e] && (pair_of(e, held_buffer[e]) == p);
+      fill_offered = srch_rrec_fill_valid && (int'(srch_rrec_fill.buffer) == p);
+      build_offered = srch_cons_build_valid && (int'(srch_cons_build.buffer) == p);
+      parked = park_valid[e] && (int'(park_build[e].buffer) == p);
+
+      // fill
+      tag_ok = !fill_out_q[p] || (pair_busy[p] && !pair_filled[p] &&
+                                  (fill_tag_q[p] == pair_hyp[p].tag));
+      tag_ok = tag_ok && (!fill_offered || (pair_busy[p] && !pair_filled[p] &&
+                                            (srch_rrec_fill.tag == pair_hyp[p].tag)));
+      tag_ok = tag_ok && (!(pair_busy[p] && pair_filled[p]) || (fill_tag_q[p] == pair_hyp[p].tag));
+      tag_ok = tag_ok && (!(pair_busy[p] && !pair_filled[p]) || (fill_offered != fill_out_q[p]));
+      fill_state_ok = fill_state_ok && tag_ok;
+
+      // build
+      tag_ok = !build_out_q[p] || (pair_busy[p] && !pair_built[p] &&
+                                   (build_tag_q[p] == pair_hyp[p].tag));
+      tag_ok = tag_ok && (!build_offered || (pair_busy[p] && !pair_built[p] && !pair_running[p] &&
+                                             (srch_cons_build.ctx.tag == pair_hyp[p].tag)));
+      tag_ok = tag_ok && (!parked || (pair_busy[p] && !pair_built[p] &&
+                                      (park_build[e].ctx.tag == pair_hyp[p].tag)));
+      tag_ok = tag_ok && (!(pair_busy[p] && pair_built[p]) || (build_tag_q[p] == pair_hyp[p].tag));
+      tag_ok = tag_ok && (!(pair_busy[p] && !pair_built[p]) ||
+                          ((32'(build_offered) + 32'(build_out_q[p]) + 32'(parked)) == 1));
+      build_state_ok = build_state_ok && tag_ok;
+
+      // decode
+      if ((pair_running[p] && !pair_busy[p]) ||
+          (pair_running[p] && !held && !(pair_filled[p] && pair_built[p])) ||
+          (pair_ended[p] && !(pair_running[p] && engine_hold_q[p])) ||
+          (engine_hold_q[p] && !pair_running[p]) ||
+          (engine_hold_q[p] && !pair_ended[p] &&
+           !(engine_running_q[e] && (pair_of(
+              e, engine_start_q[e].buffer
+          ) == p)))) begin
+        decode_state_ok = 1'b0;
+      end
+
+      if (pair_busy[p] && !job_valid[pair_hyp[p].job]) begin
+        hyp_jobs_ok = 1'b0;
+      end
+    end
+
+    for (int e = 0; e < EngineCount; e++) begin
+      if (held_valid[e] && !job_valid[held_hyp[e].job]) begin
+        hyp_jobs_ok = 1'b0;
+      end
+    end
+    if ((code_full && !job_valid[code_hyp.job]) || (ready_full && !job_valid[ready_hyp.job])) begin
+      hyp_jobs_ok = 1'b0;
+    end
+    // GEN_IDLE is state 0
+    if ((gen_state != '0) && !(job_valid[job_issue] && !job_issued[job_issue])) begin
+      hyp_jobs_ok = 1'b0;
+    end
+  end
+
+  always_comb begin
+    engine_state_ok = 1'b1;
+    refill_state_ok = 1'b1;
+    for (int e = 0; e < EngineCount; e++) begin
+      int unsigned run_pair;
+      int unsigned start_pair;
+      int unsigned held_pair;
+      int unsigned park_pair;
+      int unsigned holds;
+      run_pair   = pair_of(e, run_buffer[e]);
+      start_pair = pair_of(e, srch_tree_start[e].buffer);
+      held_pair  = pair_of(e, held_buffer[e]);
+      park_pair  = int'(park_build[e].buffer);
+      holds      = int'(engine_hold_q[pair_of(e, 1'b0)]) + int'(engine_hold_q[pair_of(e, 1'b1)]);
+
+      // engine and verdicts due
+      if ((engine_running_q[e] != engine_started[e]) ||
+          (engine_busy[e] != (srch_tree_start_valid[e] || engine_started[e])) ||
+          (engine_running_q[e] && !((engine_start_q[e].buffer == run_buffer[e]) &&
+                                    engine_hold_q[run_pair] && !pair_ended[run_pair])) ||
+          (srch_tree_start_valid[e] &&
+           !((srch_tree_start[e].buffer == run_buffer[e]) && pair_running[start_pair] &&
+             !pair_ended[start_pair] && !engine_hold_q[start_pair] &&
+             (srch_tree_start[e].tag == pair_hyp[start_pair].tag))) ||
+          (verdict_count_q[e] != holds) ||
+          ((verdict_count_q[e] > 0) &&
+           !engine_hold_q[pair_of(
+              e, verdict_due_q[e][0].start.buffer
+          )]) || ((verdict_count_q[e] == 2) &&
+                  (verdict_due_q[e][1].start.buffer == verdict_due_q[e][0].start.buffer)) ||
+              (engine_running_q[e] && (verdict_count_q[e] > 0) && (verdict_count_q[e] <= 2) &&
+               (verdict_due_q[e][verdict_count_q[e]-1].start.buffer != engine_start_q[e].buffer))
+              ) begin
+        engine_state_ok = 1'b0;
+      end
+
+      // refill held for its verdict, and its parked build
+      if ((park_valid[e] && ((park_pair / PairsPerEngine) != e)) ||
+          (park_valid[e] && !held_valid[e] && pair_running[park_pair]) ||
+          (held_valid[e] && !(pair_busy[held_pair] && pair_running[held_pair] &&
+                              pair_ended[held_pair] && park_valid[e] &&
+                              (park_pair == held_pair)))) begin
+        refill_state_ok = 1'b0;
+      end
+    end
+  end
+
+  buffer_fill_state :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_state_ok)
+  else $error("%m: fill state of a pair differs from its fill and filled handshakes");
+
+  buffer_build_state :
+  assert property (@(posedge clk) disable iff (!rst_n) build_state_ok)
+  else $error("%m: build state of a pair differs from its build and built handshakes");
+
+  buffer_decode_state :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_state_ok)
+  else $error("%m: running or ended pair differs from the starts and verdicts on the ports");
+
+  buffer_engine_state :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_state_ok)
+  else $error("%m: engine state differs from its start, end and verdict handshakes");
+
+  buffer_refill_state :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_state_ok)
+  else $error("%m: refilled pair or parked build out of step");
+
+  hypotheses_of_valid_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) hyp_jobs_ok)
+  else $error("%m: hypothesis held for a job that is not in the job table");
+
   done_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    srch_host_done_valid |-> (order_count_q > 0) &&
@@ -597,5 +1008,21 @@ bind gal_srch gal_srch_chk u_gal_srch_chk (
     .hit_job       (u_hit.job_q),
     .pair_hyp      (u_front.pair_hyp_q),
     .held_valid    (u_front.held_valid_q),
-    .held_hyp      (u_front.held_hyp_q)
+    .held_hyp      (u_front.held_hyp_q),
+    .ready_hyp     (u_front.ready_hyp_q),
+    .ready_rsp     (u_front.ready_rsp_q),
+    .pair_filled   (u_front.pair_filled_q),
+    .pair_built    (u_front.pair_built_q),
+    .pair_running  (u_front.pair_running_q),
+    .pair_ended    (u_front.pair_ended_q),
+    .held_buffer   (u_front.held_buffer_q),
+    .park_valid    (u_front.park_valid_q),
+    .park_build    (u_front.park_build_q),
+    .run_buffer    (u_front.run_buffer_q),
+    .engine_busy   (u_front.engine_busy_q),
+    .engine_started(u_front.engine_started_q),
+    .code_hyp      (u_front.code_hyp_q),
+    .gen_state     (u_front.gen_state_q),
+    .job_issue     (job_issue_q),
+    .job_issued    (job_issued_q)
 );
