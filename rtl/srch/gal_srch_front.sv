@@ -55,6 +55,7 @@ module gal_srch_front
     input  logic           rrec_srch_filled_valid,
     output logic           srch_rrec_filled_ready,
     // verilator lint_off UNUSEDSIGNAL
+    // fill tags are compared with the pair by the bound checker, not by the logic
     input  gal_fill_done_t rrec_srch_filled,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -117,6 +118,7 @@ module gal_srch_front
   logic          [     CceIdxW-1:0] addr_low_q;
   logic          [    AbandonW-1:0] code_threshold;
   // verilator lint_off UNUSEDSIGNAL
+  // only the job's source address and threshold are read here
   gal_srch_job_t                    code_job;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -138,6 +140,7 @@ module gal_srch_front
   logic           [   AbandonW-1:0]      ready_threshold_q;
   pair_code_t                            ready_code_q;
   // verilator lint_off UNUSEDSIGNAL
+  // only the job's RNTIs, list size and mode are read here
   gal_srch_job_t                         ready_job;
   // verilator lint_on UNUSEDSIGNAL
   pair_code_t                            code_code;

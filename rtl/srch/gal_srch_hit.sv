@@ -60,6 +60,7 @@ module gal_srch_hit
   logic                            beat_second_q;
   logic                            rsp_pending_q;
   // verilator lint_off UNUSEDSIGNAL
+  // only the job's RNTIs and result address are read here
   gal_srch_job_t                   verdict_job;
   gal_srch_job_t                   best_job;
   // verilator lint_on UNUSEDSIGNAL
