@@ -821,3 +821,479 @@
     note($sformatf("%0d jobs, %0d model decodes for the searches", jobs_completed, srch_decodes));
     expect_idle(5000);
   endtask
+
+  // random stops of two-engine searches
+  localparam int StopNone = 0;
+  localparam int StopAbort = 1;
+  localparam int StopError = 2;
+  localparam int StopBoth = 3;
+  localparam int StopKinds[8] = '{StopAbort, StopError, StopAbort, StopError, StopNone, StopAbort,
+                                  StopError, StopBoth};
+  localparam int StopJobs = 26;
+  localparam int StopJobCycles = 60_000;
+
+  // a hit write or a start that the stop must have prevented, counted from the ABORT write
+  localparam int StopLate = 16;
+
+  int stop_aborted;
+  int stop_bus_errors;
+  int stop_finished_first;
+  int stop_short_prefix;
+  int stop_empty_prefix;
+  int stop_both_sizes;
+  int stop_nested_hits;
+  int stop_unstopped;
+
+  function automatic string stop_kind_name(int kind);
+    case (kind)
+      StopAbort: return "abort";
+      StopError: return "gather error";
+      StopBoth: return "abort and gather error";
+      default: return "no stop";
+    endcase
+  endfunction
+
+  function automatic bit cand_same(cand_t a, cand_t b);
+    return a.start == b.start && a.agg_level == b.agg_level;
+  endfunction
+
+  function automatic bit cand_overlap(cand_t a, cand_t b);
+    return a.start < b.start + b.agg_level && b.start < a.start + a.agg_level;
+  endfunction
+
+  // random candidates, repeated entries, and candidates nested in or around an earlier one
+  function automatic void stop_cands(int cce_count, int count, bit twin_round,
+                                     ref cand_t cands[$]);
+    cands.delete();
+    if (twin_round) cands.push_back(cand_t'{urange(0, cce_count - 16), 16});
+    while (cands.size() < count) begin
+      cand_t cand = random_cand(cce_count);
+      int pick = $urandom % 100;
+      if (cands.size() > 0 && pick < 10) begin
+        cand = cands[$urandom % cands.size()];
+      end else if (cands.size() > 0 && pick < 45) begin
+        cand_t outer = cands[$urandom % cands.size()];
+        if (outer.agg_level > 1) begin
+          int steps = 0;
+          for (int level = outer.agg_level; level > 1; level /= 2) steps++;
+          cand.agg_level = outer.agg_level >> urange(1, steps);
+          cand.start = outer.start + cand.agg_level * urange(0, outer.agg_level / cand.agg_level - 1);
+        end else begin
+          int level = SearchLevels[urange(1, 4)];
+          int start = outer.start - outer.start % level;
+          if (start + level <= cce_count) cand = cand_t'{start, level};
+        end
+      end
+      cands.push_back(cand);
+    end
+  endfunction
+
+  // the cycle in which a job's descriptor read ended, 0 when it did not end within the limit
+  task automatic desc_read_wait(input job_t job, input longint unsigned limit,
+                                output longint unsigned done);
+    addr_t addr = ring_base[job.ring] + addr_t'(job.slot * DescBytes);
+    longint unsigned start = cycle;
+    done = 0;
+    while (done == 0 && cycle - start < limit) begin
+      for (int i = read_log.size() - 1; i >= 0 && read_log[i].cycle >= job.submit_cycle; i--) begin
+        if (read_log[i].lo <= addr && read_log[i].hi >= addr && read_log[i].last_cycle != 0) begin
+          done = read_log[i].last_cycle;
+        end
+      end
+      if (done == 0) @(negedge clk);
+    end
+  endtask
+
+  // address phase of the completion write to a ring entry, 0 when there is none since a cycle
+  function automatic longint unsigned cpl_write_cycle(int entry, longint unsigned since);
+    addr_t addr = cpl_base + addr_t'((entry % (1 << cpl_log2)) * CplBytes);
+    foreach (write_log[i]) begin
+      if (write_log[i].lo == addr && write_log[i].aw_cycle >= since) return write_log[i].aw_cycle;
+    end
+    return 0;
+  endfunction
+
+  // hit records of a job from its writes: one write per record in record order, each answered
+  // before the completion write, each the model's record of its place, and as many as counted
+  function automatic int stop_hits_written(string who, job_t job, gal_hit_t expected[$],
+                                           int cand_count, longint unsigned cpl_aw);
+    int index = cpl_index(job.tag);
+    int written = 0;
+    int last_cand = -1;
+    addr_t lo = job.data_lo;
+    addr_t hi = job.data_lo + addr_t'(cand_count * HitBytes + SearchSlack) - 1;
+    expect_true($sformatf("%s: completion write found", who), cpl_aw != 0);
+    foreach (write_log[i]) begin
+      if (write_log[i].lo > hi || write_log[i].hi < lo) continue;
+      expect_equal($sformatf("%s: address of hit write %0d", who, written), write_log[i].lo,
+                   lo + addr_t'(written * HitBytes));
+      expect_equal($sformatf("%s: bytes of hit write %0d", who, written),
+                   write_log[i].hi - write_log[i].lo + 1, HitBytes);
+      expect_true($sformatf("%s: hit write %0d (aw %0d, b %0d) answered before the completion write at %0d",
+                            who, written, write_log[i].aw_cycle, write_log[i].b_cycle, cpl_aw),
+                  write_log[i].b_cycle != 0 && write_log[i].b_cycle < cpl_aw);
+      written++;
+    end
+    if (index >= 0) begin
+      expect_equal($sformatf("%s: hit_count against the hit records written", who),
+                   cpl_seen[index].hit_count, written);
+    end
+    for (int h = 0; h < written && h < cand_count; h++) begin
+      gal_hit_t seen = hit_load(lo + addr_t'(h * HitBytes));
+      checks++;
+      if (h >= expected.size()) begin
+        fail($sformatf("%s: hit %0d beyond the model's %0d: %s", who, h, expected.size(),
+                       hit_text(seen)));
+        continue;
+      end
+      if (seen != expected[h]) begin
+        fail($sformatf("%s: hit %0d expected %s, seen %s%s", who, h, hit_text(expected[h]),
+                       hit_text(seen), seen.payload != expected[h].payload ? ", payloads differ" : ""));
+      end
+      expect_true($sformatf("%s: hit %0d of candidate %0d follows candidate %0d", who, h,
+                            seen.cand_index, last_cand), int'(seen.cand_index) > last_cand);
+      last_cand = int'(seen.cand_index);
+    end
+    return written;
+  endfunction
+
+  // one job run clean, stopped and clean again. Every draw of the job is made right after the
+  // round's reseed and before it runs, so the seed fixes the stimulus and the place of the stop
+  // in the job's span; the cycles themselves follow the RTL's timing.
+  task automatic stop_round(input int round, input int seed, input dec_case_t twins[$],
+                            output bit alive);
+    int kind = StopKinds[round % 8];
+    int ring = round % RingCount;
+    int cce_count;
+    int cand_count;
+    int twin = -1;
+    int twin_cand = -1;
+    int a;
+    int size1 = 0;
+    real stop_fraction;
+    real error_fraction;
+    int error_beat;
+    logic [1:0] error_resp;
+    region_t region;
+    cand_t cands[$];
+    srch_param_t param;
+    gal_hit_t expected[$];
+    int hyp_cand[$];
+    job_t clean;
+    job_t stopped;
+    job_t again;
+    e2_mark_t mark;
+    e2_mark_t stop_mark;
+    longint unsigned read_done;
+    longint unsigned clean_aw;
+    longint unsigned stop_aw;
+    longint unsigned again_aw;
+    longint unsigned span;
+    longint unsigned abort_begin = 0;
+    longint unsigned abort_cycle = 0;
+    longint unsigned block_first[int];
+    int error_block = -1;
+    int fail_cand = -1;
+    int entry;
+    int index;
+    int status;
+    int written;
+    int errors_before = error_count;
+    string who;
+    alive = 1'b0;
+    void'($urandom(seed));
+
+    // memory latency of the round
+    if (round % 7 == 3) begin
+      bus_ideal();
+    end else begin
+      bus_random();
+      bus_cfg.read_latency_min = urange(1, 30);
+      bus_cfg.read_latency_max = bus_cfg.read_latency_min + urange(0, 120);
+      bus_cfg.write_latency_min = urange(1, 20);
+      bus_cfg.write_latency_max = bus_cfg.write_latency_min + urange(0, 80);
+      bus_cfg.ar_ready_pct = urange(40, 100);
+      bus_cfg.r_valid_pct = urange(50, 100);
+      bus_cfg.aw_ready_pct = urange(40, 100);
+    end
+
+    // the job: one or two sizes, a twin codeword passing at both sizes in some rounds
+    stop_fraction = real'(urange(0, 1000)) / 1000.0;
+    error_fraction = real'(urange(0, 1000)) / 1000.0;
+    error_beat = urange(0, (CceLlrs - 1) / AxiBeatBytes);
+    error_resp = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    cce_count = urange(20, 40);
+    cand_count = urange(6, 10);
+    a = SearchSizes[$urandom % 9];
+    if (chance(60)) begin
+      if (chance(50)) begin
+        twin = 2 * urange(0, twins.size() / 2 - 1);
+        a = twins[twin].a;
+        size1 = twins[twin + 1].a;
+      end else begin
+        size1 = chance(10) ? a : SearchSizes[$urandom % 9];
+      end
+    end
+    region = region_noise(cce_count);
+    stop_cands(cce_count, cand_count, twin >= 0, cands);
+    foreach (cands[c]) begin
+      bit repeated = 1'b0;
+      int size = (size1 != 0 && chance(50)) ? size1 : a;
+      for (int d = 0; d < c; d++) repeated |= cand_same(cands[d], cands[c]);
+      if (!repeated && chance(45) && size + int'(DciCrcW) <= int'(CceLlrs) * cands[c].agg_level) begin
+        void'(srch_plant(region, cands[c], size, real'(urange(20, 90)) / 10.0));
+      end
+    end
+
+    // the twin goes in last, over the candidates nested in it
+    if (twin >= 0) begin
+      region_plant(region, cands[0].start, 16, twins[twin].code, real'(urange(30, 100)) / 10.0);
+      twin_cand = 0;
+    end
+    param = srch_param(a, size1, urange(0, 3), RntiMax, srch_dci[0].rnti);
+    param.threshold = chance(50) ? AbandonDefault : 0;
+    e2_hyp_cands(cands, param, hyp_cand);
+    who = $sformatf("round %0d (seed %0d, %s, ring %0d)", round, seed, stop_kind_name(kind), ring);
+
+    // the clean run gives the span, from the descriptor read to the completion write
+    wait_cycles(20);
+    mark = e2_mark();
+    entry = cpl_seen.size();
+    submit_search(ring, region, cands, param, clean);
+    expected = srch_hits[clean.case_index];
+    desc_read_wait(clean, StopJobCycles, read_done);
+    host_drain(StopJobCycles);
+    if (job_table.size() != 0) return;
+    clean_aw = cpl_write_cycle(entry, clean.submit_cycle);
+    span = (clean_aw > read_done && read_done != 0) ? clean_aw - read_done : 1;
+    expect_equal({who, ": completions of the clean run"}, cpl_count(clean.tag), 1);
+    expect_equal({who, ": hit records of the clean run"},
+                 stop_hits_written({who, ", clean run"}, clean, expected, cands.size(), clean_aw),
+                 expected.size());
+    e2_check_hit_order({who, ", clean run"}, clean, cands, param, mark, 1'b1);
+
+    // the error goes on the block whose first gather came first at or after the drawn point
+    foreach (read_log[i]) begin
+      int block;
+      if (read_log[i].cycle < read_done || read_log[i].cycle > clean_aw) continue;
+      if (read_log[i].lo < region.base ||
+          read_log[i].lo >= region.base + addr_t'(cce_count * CceBytes)) continue;
+      block = int'((read_log[i].lo - region.base) / CceBytes);
+      if (!block_first.exists(block)) block_first[block] = read_log[i].cycle - read_done;
+    end
+    if (kind == StopError || kind == StopBoth) begin
+      longint unsigned point = longint'(error_fraction * real'(span));
+      longint unsigned best = 0;
+      longint unsigned latest = 0;
+      int latest_block = -1;
+      foreach (block_first[block]) begin
+        if (block_first[block] >= point && (error_block < 0 || block_first[block] < best)) begin
+          best = block_first[block];
+          error_block = block;
+        end
+        if (latest_block < 0 || block_first[block] > latest) begin
+          latest = block_first[block];
+          latest_block = block;
+        end
+      end
+      if (error_block < 0) error_block = latest_block;
+      expect_true({who, ": a gathered block for the error"}, error_block >= 0);
+      foreach (hyp_cand[k]) begin
+        cand_t cand = cands[hyp_cand[k]];
+        if (fail_cand < 0 && error_block >= cand.start && error_block < cand.start + cand.agg_level) begin
+          fail_cand = hyp_cand[k];
+        end
+      end
+    end
+
+    // the stopped run
+    err_clear();
+    if (error_block >= 0) begin
+      err_add_range(region.base + addr_t'(error_block * CceBytes + error_beat * AxiBeatBytes),
+                    AxiBeatBytes, 1'b0, error_resp);
+    end
+    rd_err_cycle = 0;
+    wait_cycles(20);
+    stop_mark = e2_mark();
+    entry = cpl_seen.size();
+    submit_search(ring, region, cands, param, stopped);
+    job_table[job_key(stopped.ring, stopped.slot)].status = ExpectAny;
+    job_table[job_key(stopped.ring, stopped.slot)].hits = ExpectAny;
+    desc_read_wait(stopped, StopJobCycles, read_done);
+    expect_true({who, ": descriptor of the stopped run read"}, read_done != 0);
+    if (kind == StopAbort || kind == StopBoth) begin
+      longint unsigned offset = longint'(stop_fraction * real'(span) * 1.125);
+      if (cycle < read_done + offset) wait_cycles(int'(read_done + offset - cycle));
+      abort_begin = cycle;
+      reg_write(ring_reg(ring, OffsetRingCtrl), 32'h3);
+      abort_cycle = cycle;
+    end
+    host_drain(StopJobCycles);
+    if (job_table.size() != 0) return;
+    begin
+      logic [31:0] value;
+      longint unsigned wait_start = cycle;
+      do begin
+        reg_read(ring_reg(ring, OffsetRingCtrl), value);
+      end while (value[1] && cycle - wait_start < StopJobCycles);
+      expect_equal({who, ": RING_CTRL after the stop"}, value, 32'h1);
+      if (value[1]) return;
+    end
+    err_clear();
+
+    // status of the stop that won, and the hit records it left
+    stop_aw = cpl_write_cycle(entry, stopped.submit_cycle);
+    index = cpl_index(stopped.tag);
+    expect_equal({who, ": completions of the stopped run"}, cpl_count(stopped.tag), 1);
+    expect_equal({who, ": completions"}, cpl_seen.size(), entry + 1);
+    status = (index >= 0) ? int'(cpl_seen[index].status) : -1;
+    case (kind)
+      StopAbort: begin
+        if (stop_aw != 0 && stop_aw < abort_begin) begin
+          expect_equal({who, ": status of a job completed before the ABORT"}, status, STATUS_OK);
+        end else begin
+          expect_true($sformatf("%s: status %0d, STATUS_ABORTED or STATUS_OK", who, status),
+                      status == STATUS_ABORTED || status == STATUS_OK);
+        end
+      end
+      StopError: begin
+        expect_true({who, ": error response given"}, rd_err_cycle != 0);
+        expect_equal({who, ": status"}, status, STATUS_BUS_ERR);
+      end
+      StopBoth: begin
+        expect_true($sformatf("%s: status %0d, STATUS_ABORTED, or STATUS_BUS_ERR after an error response",
+                              who, status),
+                    status == STATUS_ABORTED || (status == STATUS_BUS_ERR && rd_err_cycle != 0));
+      end
+      default: expect_equal({who, ": status"}, status, STATUS_OK);
+    endcase
+    written = stop_hits_written({who, ", stopped run"}, stopped, expected, cands.size(), stop_aw);
+    if (status == STATUS_OK) begin
+      expect_equal({who, ": hit records of a job that ran to its end"}, written, expected.size());
+    end
+    if (rd_err_cycle != 0) begin
+      for (int h = 0; h < written; h++) begin
+        gal_hit_t seen = hit_load(stopped.data_lo + addr_t'(h * HitBytes));
+        expect_true($sformatf("%s: hit %0d of candidate %0d, the error was on candidate %0d", who,
+                              h, seen.cand_index, fail_cand), int'(seen.cand_index) < fail_cand);
+      end
+    end
+    if (abort_cycle != 0) begin
+      expect_equal($sformatf("%s: hit writes issued %0d cycles after the ABORT", who, StopLate),
+                   hit_writes_after(stopped.data_lo, cands.size() * HitBytes, abort_cycle + StopLate),
+                   0);
+    end
+    if (e2_probed()) begin
+      e2_scan(stop_mark, cycle, 1'b1);
+      expect_equal({who, ": started decodes without a verdict"}, e2_in_flight.size(), 0);
+      for (int i = stop_mark.events; i < engine_events.size(); i++) begin
+        engine_event_t event_seen = engine_events[i];
+        if (event_seen.kind == EngineStart && abort_cycle != 0 &&
+            event_seen.cycle > abort_cycle + StopLate) begin
+          fail($sformatf("%s: number %0d started on engine %0d at %0d, ABORT written at %0d", who,
+                         event_seen.tag, event_seen.engine, event_seen.cycle, abort_cycle));
+        end
+        if (event_seen.kind == EngineVerdict && event_seen.aborted) begin
+          expect_true($sformatf("%s: aborted verdict of number %0d without a hit", who,
+                                event_seen.tag), !event_seen.hit);
+        end
+      end
+    end
+
+    // the same search again, exact and with nothing more in the stopped job's buffer
+    wait_cycles(20);
+    mark = e2_mark();
+    entry = cpl_seen.size();
+    submit_search(ring, region, cands, param, again);
+    host_drain(StopJobCycles);
+    if (job_table.size() != 0) return;
+    again_aw = cpl_write_cycle(entry, again.submit_cycle);
+    expect_equal({who, ": completions of the next run"}, cpl_count(again.tag), 1);
+    expect_equal({who, ": hit records of the next run"},
+                 stop_hits_written({who, ", next run"}, again, srch_hits[again.case_index],
+                                   cands.size(), again_aw),
+                 expected.size());
+    e2_check_hit_order({who, ", next run"}, again, cands, param, mark, 1'b1);
+    expect_equal({who, ": writes to the stopped job's hit buffer after its completion write"},
+                 hit_writes_after(stopped.data_lo, cands.size() * HitBytes + SearchSlack,
+                                  stop_aw), 0);
+
+    // what the round reached
+    stop_aborted += status == STATUS_ABORTED;
+    stop_bus_errors += status == STATUS_BUS_ERR;
+    stop_finished_first += (kind == StopAbort) && status == STATUS_OK;
+    stop_unstopped += (kind == StopNone) && status == STATUS_OK;
+    stop_short_prefix += status != STATUS_OK && written > 0 && written < expected.size();
+    stop_empty_prefix += status != STATUS_OK && written == 0 && expected.size() > 0;
+    if (twin_cand >= 0) begin
+      dec_expect_t first_size = srch_verdict(region, cands[twin_cand], a, param);
+      dec_expect_t second_size = srch_verdict(region, cands[twin_cand], size1, param);
+      foreach (expected[h]) begin
+        stop_both_sizes += int'(expected[h].cand_index) == twin_cand && first_size.hit &&
+            second_size.hit;
+      end
+    end
+    foreach (expected[h]) begin
+      bit nested = 1'b0;
+      cand_t cand = cands[expected[h].cand_index];
+      foreach (cands[c]) nested |= !cand_same(cands[c], cand) && cand_overlap(cands[c], cand);
+      stop_nested_hits += nested;
+    end
+    note($sformatf("%s: %0d candidates over %0d blocks, sizes %0d/%0d, L=%0d, threshold 0x%08h, read latency %0d-%0d, %0d hypotheses, %0d hits in the model, span %0d",
+                   who, cands.size(), cce_count, a, size1, 1 << param.list_log2, param.threshold,
+                   bus_cfg.read_latency_min, bus_cfg.read_latency_max, hyp_cand.size(),
+                   expected.size(), span));
+    note($sformatf("%s: %s%s, status %0d with %0d of %0d hits, completion written at +%0d%s", who,
+                   abort_cycle != 0 ? $sformatf("ABORT at +%0d ", abort_cycle - read_done) : "",
+                   error_block >= 0 ? $sformatf("error on block %0d beat %0d (candidate %0d) answered at %0s",
+                                                error_block, error_beat, fail_cand,
+                                                rd_err_cycle != 0 ? $sformatf("+%0d", longint'(rd_err_cycle - read_done)) : "no read")
+                                    : "",
+                   status, written, expected.size(), longint'(stop_aw - read_done),
+                   error_count != errors_before ? ", FAILED" : ""));
+    alive = 1'b1;
+  endtask
+
+  task automatic test_engine2_stop_random();
+    dec_case_t twins[$];
+    int base_seed = 1;
+    int first_round = 0;
+    int rounds = 0;
+    void'($value$plusargs("SEED=%d", base_seed));
+    void'($value$plusargs("STOP_FIRST=%d", first_round));
+    stop_aborted = 0;
+    stop_bus_errors = 0;
+    stop_finished_first = 0;
+    stop_short_prefix = 0;
+    stop_empty_prefix = 0;
+    stop_both_sizes = 0;
+    stop_nested_hits = 0;
+    stop_unstopped = 0;
+    search_start(1'b1);
+    void'(load_decode_cases("search_twin.txt"));
+    twins = dec_cases;
+    expect_true("twin cases come in pairs", twins.size() >= 2 && twins.size() % 2 == 0);
+    srch_load("search_dci.txt");
+    e2_check_probes();
+    for (int round = first_round; round < StopJobs; round++) begin
+      bit alive;
+      stop_round(round, 1000 * base_seed + round, twins, alive);
+      if (!alive) begin
+        fail($sformatf("round %0d: a job or an abort did not end within %0d cycles, the rest is skipped",
+                       round, StopJobCycles));
+        break;
+      end
+      rounds++;
+    end
+    note($sformatf("%0d rounds: %0d stopped by ABORT, %0d by a bus error, %0d finished before their ABORT, %0d unstopped, %0d shorter non-empty prefixes, %0d empty, %0d hits passing at both sizes, %0d hits of nested candidates",
+                   rounds, stop_aborted, stop_bus_errors, stop_finished_first, stop_unstopped,
+                   stop_short_prefix, stop_empty_prefix, stop_both_sizes, stop_nested_hits));
+    if (first_round == 0) begin
+      expect_true("jobs stopped by ABORT", stop_aborted >= 4);
+      expect_true("jobs stopped by a bus error", stop_bus_errors >= 4);
+      expect_true("stopped jobs that wrote part of their hits", stop_short_prefix >= 1);
+      expect_true("hits of candidates passing at both sizes", stop_both_sizes >= 1);
+      expect_true("hits of nested candidates", stop_nested_hits >= 1);
+    end
+    expect_idle(5000);
+  endtask

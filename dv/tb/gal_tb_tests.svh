@@ -950,6 +950,7 @@
       "engine2_stop": test_engine2_stop();
       "engine2_reset": test_engine2_reset();
       "engine2_mixed_jobs": test_engine2_mixed_jobs();
+      "engine2_stop_random": test_engine2_stop_random();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -51,7 +51,7 @@ TB_TESTS_ORDER := abort_in_flight abort_tail_moves cpl_retry coal_exact index_ra
 
 # searches that decode on two engines at once
 TB_TESTS_ENGINE2 := engine2_hit_order engine2_two_sizes engine2_stop engine2_reset \
-	engine2_mixed_jobs
+	engine2_mixed_jobs engine2_stop_random
 
 # the test of the top-small build and its netlists, which also runs at full size
 TB_TESTS_GATE := gate_smoke
