@@ -901,7 +901,9 @@ Error handling
      - SLVERR, nothing changed
 
 SLVERR and DECERR are treated alike. A job whose completion write fails
-still gets exactly one completion, the one that is written again.
+still gets exactly one completion, the one that is written again. A decoder
+job that an abort reaches before its completion is written completes with
+STATUS_ABORTED, even when an error response has already stopped it.
 
 When a read of a SEARCH job gets an error response, the job stops as
 `Decoder jobs`_ describes, and no hit of the failing candidate or of a later

@@ -370,6 +370,17 @@ search tests.
        give no hit record after the stop, records that are a prefix of the
        reference in candidate order, exactly one completion with the count of
        records written, and no stale hit in the next job
+   * - ``engine2_stop_random``
+     - 26 searches of mixed levels, one or two sizes, nested candidates and
+       random memory latency, each run clean, then stopped at a random point
+       by an abort, a gather bus error or both (three of them not stopped),
+       then run again. The stopped run gets exactly one completion with the
+       status of the stop that reached it, hit records that are a prefix of
+       the reference with its hit_count, no hit of the failing candidate or
+       a later one after a bus error, no hit write or decode start more than
+       16 cycles after the abort write, and nothing written after its
+       completion. The run after it matches the reference exactly. A job
+       that hangs fails after 60,000 cycles
    * - ``engine2_reset``
      - a reset during a two-engine search leaves no read or write of the job
        after it, and an access in the first cycle after the reset behaves as

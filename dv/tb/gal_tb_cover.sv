@@ -181,6 +181,23 @@ module gal_tb_cover
     }
   endgroup
 
+  // starts on each list engine, with the other list engine idle or decoding. Line and branch
+  // figures merge the generate copies of the engines, so these bins show that each one ran
+  int start_engine;
+  bit start_overlap;
+
+  covergroup engine_cg;
+    cp_engine: coverpoint start_engine {
+      bins engine0 = {0};
+      bins engine1 = {1};
+    }
+    cp_overlap: coverpoint start_overlap {
+      bins alone = {0};
+      bins beside_other = {1};
+    }
+    engine_x_overlap: cross cp_engine, cp_overlap;
+  endgroup
+
   node_cg node_cover = new();
   search_cg search_cover = new();
   abort_cg abort_cover = new();
@@ -188,6 +205,7 @@ module gal_tb_cover
   host_cpl_cg host_cpl_cover = new();
   host_priority_cg host_priority_cover = new();
   host_irq_cg host_irq_cover = new();
+  engine_cg engine_cover = new();
 
   function automatic logic [31:0] load32(addr_t addr);
     logic [31:0] value;
@@ -345,6 +363,12 @@ module gal_tb_cover
       // decoder progress
       for (int e = 0; e < EngineCount; e++) begin
         if (gal_tb.u_dut.srch_tree_start_valid[e] && gal_tb.u_dut.tree_srch_start_ready[e]) begin
+          start_engine = e;
+          start_overlap = 1'b0;
+          for (int other = 0; other < EngineCount; other++) begin
+            if (other != e && dec_running[other]) start_overlap = 1'b1;
+          end
+          engine_cover.sample();
           dec_running[e] = 1'b1;
         end
         if (gal_tb.u_dut.crc_srch_verdict_valid[e] && gal_tb.u_dut.srch_crc_verdict_ready[e]) begin
