@@ -49,6 +49,13 @@ ifeq ($(DESIGN_NAME),gal_sort)
 export CORE_UTILIZATION ?= 50
 endif
 
+# gal_cons at two list engines carries 6,246 ports, most of them the four pairs' interleaver
+# tables for gal_crc. At 45% its die edge holds only 5,072 pin positions, so the core is sized
+# for its pins
+ifeq ($(DESIGN_NAME),gal_cons)
+export CORE_UTILIZATION ?= 28
+endif
+
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
