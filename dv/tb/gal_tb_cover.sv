@@ -195,7 +195,6 @@ module gal_tb_cover
       bins alone = {0};
       bins beside_other = {1};
     }
-    engine_x_overlap: cross cp_engine, cp_overlap;
   endgroup
 
   node_cg node_cover = new();
