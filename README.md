@@ -7,12 +7,16 @@ blind-search jobs, and an uplink control encoder (N up to 1,024), behind
 AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
-Version 1.0. Every unit is routed on ASAP7 (gal_enc as its four parts,
-without its own 3,652 cells) with no DRC violation and no negative slack at
-either corner, and the whole design passes a top-level test on its netlist
-at the build `top-small`. The noise-only decode time in a blind search
-misses its 45% target at aggregation level 4 in one of three seeds and in
-its short CI form (see the known issues).
+Version 1.0 with a second list engine. The shipped build decodes two
+hypotheses of a search at a time on two identical list engines, and the
+build `engine1` has one list engine, as release 1.0 (tag `v1.0`) has. In
+release 1.0 every unit is routed on ASAP7 (gal_enc as its four parts, without its own
+3,652 cells) with no DRC violation and no negative slack at either corner,
+and the whole design passes a top-level test on its netlist at the build
+`top-small`. The second list engine is not yet released: gal_srch has not
+been laid out at two list engines, and the front-end budget per hypothesis
+and the noise-only decode time in a blind search miss their targets (see the
+known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -180,20 +184,19 @@ gives the cost of each step.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 367 cycles, 45 list steps | `test-engine` (bench) |
-| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 440 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 454 from the last LLR beat to the result write, 505 in the completion record (from dispatch) | `test-top` (decode_latency) |
+| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 440 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 455 from the last LLR beat to the result write, 506 in the completion record (from dispatch), in both builds | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
-| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,117 hits, 883 misses, 34,938 checks), 788 of them decoded with the default abandonment thresholds 0x55005600 | `test-top-3000` |
+| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,119 hits, 881 misses, 34,954 checks), 788 of them decoded with the default abandonment thresholds 0x55005600 | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
-| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 12,254 cycles with memory latency 1, 12,695 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 6,935 and 7,479. Every planted DCI found with its size and RNTI | `test-top` (search_bench, search_bench_default) |
-| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, engine period (start to the next start) of noise-only against DCI-carrying hypotheses | at most 45% of a full decode | 46.8% (fail), 43.6% and 44.3% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level, no noise hit, every DCI found. With test seeds 2 and 3, run by hand, 42.0%, 43.2% and 43.3%, and 44.1%, 41.6% and 44.0%. The engine waited for the front end after 77 of 187 noise ends at level 16 (1,144 cycles in all) | `test-top-search-noise` |
-| cycles in which the engine waits for a schedule in that search (idle behind a decode, next hypothesis filled, its schedule not built) | none at levels 4, 8 and 16 | 7 cycles once at level 8 (fail), none at levels 4 and 16, and with test seeds 2 and 3 7 cycles once at level 4. A job's first hypothesis, which has no decode ahead of it, is not counted | `test-top-search-noise` |
-| the same, short run in CI | at most 45%, no schedule wait | 46.3% at level 4 and 45.9% at level 16 over 16 hypotheses per level (fail), 43.3% at level 8 | `test-top` (search_noise_time) |
-| noise-only mean decode time in a blind search per engine, from a start to the cycle the engine can take its next start (the engine's waits for the front end reported and not counted), against the full decode over all engines, one engine | at most 45% | 46.8% (fail), 43.6% and 42.6% at levels 4, 8 and 16 over 200 hypotheses of each kind, and 46.3% (fail), 43.4% and 44.3% in the short run | `test-top-search-noise`, `test-top` (search_noise_time) |
-| front end of each hypothesis of the search benchmark at threshold 0, from its assignment (the first of its gather, fill and build requests) to its pair filled and built, one engine, memory latency 1 | at most the gather's beats plus 40 cycles (67, 94 and 148 at levels 4, 8 and 16) | mean 81.2, 107.2 and 123.0, max 124, 124 and 123 cycles at levels 4, 8 and 16, with 10 of 18 hypotheses at level 4 and 11 of 13 at level 8 over (fail). With the random memory model, reported and not checked, max 124, 144 and 205 | `test-top` (front_end_time) |
-| blind search benchmark at threshold 0, shipped build against the build `engine1`, the same benchmark in both (`BENCH_RESEED=101`) | at most 60% of the one-engine cycles, every DCI found with its size and RNTI in both | 6,351 and 6,511 cycles (memory latency 1 and random memory) against 12,426 and 12,468 in `engine1`, 51.1% and 52.2%. Every planted DCI found in both | `test-top-search-engines` |
-| schedule rebuilds and schedule waits in a two-size search (sizes 40 and 57 at level 4, 16 hypotheses), one engine | reported | 1 rebuild (answered 119 cycles after it was taken) and 15 reuses (2 cycles), no schedule wait | `test-top` (search_schedule_reuse) |
-| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 41.0%, 38.7% and 40.6% at E = 432, 864 and 1,728 over 200 noise frames per level at two engines (38.8%, 39.1% and 42.9% with one), no false hit | `test-top-noise` |
-| the same, short run in CI | at most 45% | 46.4% (fail), 38.0% and 44.3% at E = 432, 864 and 1,728 over 24 frames at two engines. With test seeds 2 and 3, run by hand, 38.5%, 39.6% and 40.1%, and 40.0%, 38.4% and 40.6% | `test-top` (noise_time) |
+| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 6,412 cycles with memory latency 1, 6,518 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 4,097 and 4,647. Every planted DCI found with its size and RNTI. The build `engine1`: 12,255, 12,696, 6,936 and 7,421 | `test-top` (search_bench, search_bench_default) |
+| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, per list engine from a start to the cycle it can take its next start, against the mean full decode of the same code over both list engines | at most 45% for each list engine | engine 0: 46.6% (fail), 41.6% and 41.9%, engine 1: 43.2%, 43.0% and 44.0% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level, no noise hit, every DCI found. At level 16 the list engines waited for the front end after 75 of 96 and 66 of 78 noise ends (6,813 and 7,767 cycles), which is not counted | `test-top-search-noise` |
+| cycles in which a list engine waits for a schedule in that search (idle behind a decode, next hypothesis filled, its schedule not built) | none at levels 4, 8 and 16 | 60 cycles at level 4 and 9 at level 8 (fail), none at level 16. A job's first hypothesis, which has no decode ahead of it, is not counted | `test-top-search-noise` |
+| the same two, short run in CI (16 hypotheses of each kind per level) | at most 45%, no schedule wait | engine 0: 55.2% (fail), 55.6% (fail) and 39.3%, engine 1: 39.4%, 36.1% and 34.6%, schedule waits of 60 and 116 cycles at levels 4 and 8 (fail). The build `engine1`: 46.3% (fail), 39.2% and 38.7%, no schedule wait | `test-top` (search_noise_time) |
+| front end of each hypothesis of the search benchmark at threshold 0, from its assignment (the first of its gather, fill and build requests) to its pair filled and built, memory latency 1 | at most the gather's beats plus 40 cycles | mean 104.6, 123.2 and 141.8, max 221, 260 and 221 cycles at levels 4, 8 and 16, with 12 of 18, 10 of 13 and 2 of 9 hypotheses over (fail). The build `engine1`: mean 80.9, 99.5 and 123.2, max 124, 114 and 124, with 10, 9 and 0 over. With the random memory model, reported and not checked, max 221, 183 and 328 (`engine1`: 124, 165 and 212) | `test-top` (front_end_time) |
+| blind search benchmark at threshold 0, shipped build against the build `engine1`, the same benchmark in both (`BENCH_RESEED=101`) | at most 60% of the one-engine cycles, every DCI found with its size and RNTI in both | 6,350 and 6,510 cycles (memory latency 1 and random memory) against 12,425 and 12,467 in `engine1`, 51.1% and 52.2%. Every planted DCI found in both | `test-top-search-engines` |
+| schedule rebuilds and schedule waits in a two-size search (sizes 40 and 57 at level 4, 16 hypotheses) | reported | 6 rebuilds (answered 109 to 201 cycles after they were taken) and 10 reuses (2 to 38 cycles), no schedule wait. The build `engine1`: 1 rebuild (119 cycles) and 15 reuses (2 cycles), no schedule wait | `test-top` (search_schedule_reuse) |
+| noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 41.0%, 38.7% and 40.6% at E = 432, 864 and 1,728 over 200 noise frames per level (an earlier tree of the two-engine design), no false hit | `test-top-noise` |
+| the same, short run in CI | at most 45% | 40.7%, 39.9% and 40.4% at E = 432, 864 and 1,728 over 24 frames, against full decodes of 386.8, 380.0 and 369.0 cycles, the same in both builds | `test-top` (noise_time) |
 | the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 45.9%, 45.0% and 37.5% (seed 1), 48.0%, 43.8% and 38.8% (seed 2), 40 frames each, against a full decode of 367 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16, default threshold (0x5500 at level 4, 0x5600 at 8 and 16) | at most 45% | 37.6%, 35.7% and 35.6%, counted in list steps, no false alarm in 20,000 frames per level | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.195 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
@@ -238,17 +241,23 @@ ports of a unit. `make gate-reset` passes on the final netlist of every
 routed unit and part. The Layout chapter gives the builds, the
 tests that each build passes and every run in detail.
 
+gal_rrec and gal_cons, which the second list engine changed, were laid out
+again with two list engines. The other rows are runs of the release 1.0
+RTL, and of those units only gal_srch has changed since. gal_srch has
+47,305 cells at two list engines and has not been laid out again (see the
+known issues).
+
 | unit | layout build | cells at full size | setup slack WC / BC | hold slack WC / BC | DRC | unrouted nets | cells | core | make target |
 |---|---|---|---|---|---|---|---|---|---|
 | gal_host | full size | 35,207 | +260 / +796 ps | +38 / +36 ps | 0 | 0 | 35,955 | 11,623 um2 | `pnr UNIT=gal_host` |
 | gal_dma | full size | 28,087 | +109 / +761 ps | +49 / +12 ps | 0 | 0 | 28,093 and 2 macros | 9,307 um2 | `pnr UNIT=gal_dma` |
-| gal_rrec | `n128` (N up to 128, f/g width 32) | 67,947 | +232 / +686 ps | +62 / +40 ps | 0 | 0 | 22,717 | 6,830 um2 | `pnr UNIT=gal_rrec` |
+| gal_rrec | `list1-n64` (N up to 64, f/g width 16), two list engines | 127,666 | +317 / +746 ps | +64 / +40 ps | 0 | 0 | 21,963 | 6,835 um2 | `pnr UNIT=gal_rrec` |
 | gal_cons | `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits) | 65,804 | +597 / +857 ps | +55 / +20 ps | 0 | 0 | 33,906 and 1 macro | 11,037 um2 | `pnr UNIT=gal_cons` |
 | gal_tree | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 790,004 | +21 / +577 ps | +68 / +38 ps | 0 | 0 | 19,986 | 5,525 um2 | `pnr UNIT=gal_tree` |
 | gal_node | `list1-n128` | 588,137 | +82 / +700 ps | +56 / +42 ps | 0 | 0 | 31,689 | 8,956 um2 | `pnr UNIT=gal_node` |
 | gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | +151 / +708 ps | +62 / +32 ps | 0 | 0 | 34,846 | 9,516 um2 | `pnr UNIT=gal_crc` |
 | gal_sort | full size | 37,080 | +89 / +630 ps | +83 / +38 ps | 0 | 0 | 35,969 | 9,141 um2 | `pnr UNIT=gal_sort` |
-| gal_srch | full size | 31,075 | +89 / +670 ps | +44 / +26 ps | 0 | 0 | 30,497 | 9,564 um2 | `pnr UNIT=gal_srch` |
+| gal_srch | full size, one list engine (release 1.0 RTL) | 31,075 | +89 / +670 ps | +44 / +26 ps | 0 | 0 | 30,497 | 9,564 um2 | `pnr UNIT=gal_srch` |
 | gal_enc | laid out as its four parts below, each at full size. Its own 3,652 cells (front end, job and event queues) are not laid out | 97,154 | | | | | | | `synth SYNTH_TOP=gal_enc` |
 | gal_enc_load | full size | 23,195 | +102 / +359 ps | +52 / +30 ps | 0 | 0 | 22,029 | 6,448 um2 | `pnr UNIT=gal_enc_load` |
 | gal_enc_asm | full size | 20,025 | +275 / +818 ps | +69 / +40 ps | 0 | 0 | 19,253 | 5,533 um2 | `pnr UNIT=gal_enc_asm` |
@@ -260,54 +269,51 @@ tests that each build passes and every run in detail.
 Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
-- The noise-only decode time in a blind search is close to its 45% limit
-  and depends on the noise frames drawn. `top.search_noise_time` checks, for
-  each engine, the time from a start to the cycle the engine can take its
-  next start, which leaves out the engine's waits for the front end. At one
-  engine its short CI form (16 hypotheses of each kind per level) gives
-  46.3% at level 4 (listed), 43.4% at level 8 and 44.3% at level 16, and the
-  200-hypothesis run (`test-top-search-noise`) gives 46.8%, 43.6% and 42.6%.
-  The start-to-next-start period that the test prints beside it gives 46.3%,
-  43.3% and 45.9% in the short form and 46.8%, 43.6% and 44.3% in the long
-  run, as in the one-engine release, and from 37.8% to 50.4% over test seeds
-  1 to 8 in the short form. With seeds 2 and 3 (run by hand) the long run's
-  start-to-next-start period meets the target at every level. At level 16 a
-  noise decode is often
-  shorter than the gather of the next hypothesis (at least 108 beats for E =
-  1,728), and with two buffer pairs the gather of a hypothesis can start no
-  earlier than the end of the decode two places ahead of it. A third pair,
-  or a gather ahead of a free pair, has not been tried.
-- In the same run the engine waits 7 cycles once for a schedule behind a
-  noise decode (level 8 with seed 1, level 4 with seeds 2 and 3), where the test
-  asks for none. An earlier tree gave none at every level. The cause has not
-  been traced.
-- At two engines `top.search_noise_time` gives, for engines 0 and 1, 55.2%
-  and 39.4% at level 4, 46.3% and 42.4% at level 8 and 37.0% and 39.4% at
-  level 16 over 16 hypotheses of each kind per level, and 47.2% and 44.5%,
-  43.1% and 41.1%, and 42.3% and 40.3% over 200 (`test-top-search-noise`).
-  The engines wait for a schedule behind a decode for 60 cycles at level 4
-  and 116 at level 8 in the short form (60 and 221 in the long run). The
-  first builds of a job's four pairs are answered about 109 cycles apart,
-  because gal_cons builds one at a time, and at level 4 engine 1's second
-  hypothesis waits 60 cycles for the fourth of them.
-- The short form of `top.noise_time` (listed) gives 46.4% at E = 432 at
-  two engines, because the 24 noise frames that it draws follow the RTL's
-  timing and are not those of the one-engine build. Seeds 2 and 3 give
-  38.5% and 40.0% there, and the 200-frame run (`test-top-noise`) gives
-  41.0%. The full decodes take 386.8 cycles on average from LLRs resident to
-  verdict at two engines and 404.5 at one, which raises the share at two.
-- `top.front_end_time` (listed) fails at one engine. A hypothesis whose
-  pair must rebuild its schedule is loaded 109 to 124 cycles after its
-  assignment, because gal_cons answers a build about 110 cycles after it is
-  taken, while the budget is the gather's beats plus 40 cycles, 67 at level
-  4 and 94 at level 8. Level 16 meets it (at most 123 against 148). The
-  run with the random memory model is reported and not checked, because
-  the budget counts one gather beat a cycle, which that model does not
-  deliver. At two engines every level fails, with a mean of 105.7, 124.7
-  and 168.6 cycles and a maximum of 221, 205 and 257 at levels 4, 8 and 16
-  (12 of 18, 11 of 13 and 5 of 9 hypotheses over). The gathers and builds
-  of the four pairs wait behind one another in gal_dma and gal_cons, and a
-  build that gal_cons takes at once can be answered some 310 cycles later.
+- The noise-only decode time in a blind search misses its 45% target on
+  one list engine. `top.search_noise_time` (listed) checks, for each list
+  engine, the time from a start to the cycle the engine can take its next
+  start, which leaves out its waits for the front end. Its short CI form
+  gives 55.2%, 55.6% and 39.3% on list engine 0 and 39.4%, 36.1% and 34.6%
+  on list engine 1 at levels 4, 8 and 16. Over 200 hypotheses of each kind
+  (`test-top-search-noise`) the two engines give 46.6% and 43.2% at level 4
+  and at most 44.0% elsewhere. The short form draws few hypotheses per
+  engine, and which engine decodes which hypothesis follows the timing. The
+  build `engine1` gives 46.3%, 39.2% and 38.7% in the short form, as the
+  one-engine release did at level 4. At level 16 a noise decode is often
+  shorter than the next gather (at least 108 beats for E = 1,728), so both
+  list engines wait for the shared front end after most noise ends there.
+- In the same search a list engine waits for a schedule behind a decode,
+  where the test asks for none: 60 cycles at level 4 and 116 at level 8 in
+  the short form, 60 and 9 in the long run. gal_cons builds one schedule at
+  a time, about 109 cycles each for these codes, and the first builds of a
+  job's four pairs are answered one after another. The build `engine1` has
+  no such wait.
+- `top.front_end_time` (listed) misses its budget of the gather's beats plus
+  40 cycles from assignment to loaded, in both builds. A hypothesis whose
+  pair must rebuild its schedule waits for a build of about 109 cycles,
+  longer than the whole budget at levels 4 and 8, and in the benchmark's
+  shuffled mix of three codes about two of three hypotheses rebuild. With
+  two list engines the four pairs' builds and gathers also queue behind one
+  another in gal_cons and gal_dma. Two attempts were made: the choice of the
+  pair whose built code matches, and the engine choice that counts only
+  hypotheses loaded or running with the refill of an ended pair ahead of its
+  verdict. The best figures are those of the results table (means 104.6,
+  123.2 and 141.8 cycles at two engines, 80.9, 99.5 and 123.2 at one). The
+  run with the random memory model is reported and not checked, because the
+  budget counts one gather beat a cycle, which that model does not deliver.
+  Meeting the budget would take a faster or second schedule build in
+  gal_cons, which the plan of the second list engine does not have.
+- gal_srch has not been laid out at two list engines. It has 47,305 cells
+  there (the verdict store 14,248 and the hit logic 13,750), and no layout
+  build lowers it, because its widths follow the DCI payload rather than N.
+  A layout of that size was not fitted beside the other runs on this
+  machine. It synthesizes alone at +219 ps (`make synth SYNTH_TOP=gal_srch`),
+  and its row in the layout table is the one-engine release's.
+- Line and branch coverage merge the generate copies of the two list
+  engines, and of the pairs in gal_rrec and gal_cons, so those figures
+  cannot show that list engine 1 ran. The cover points of `engine_cg` (a
+  start on each list engine, and a start beside a decode on the other) show
+  it.
 - The top-level stimulus depends on the build and on the RTL's timing. The
   AXI memory model and the AXI4-Lite driver draw from the test's `$urandom`
   stream in every cycle, and Verilator evaluates some of those draws on the
@@ -338,7 +344,8 @@ and `dv/formal/known_failures.txt`.
   `dv/gate/gal_gate_cells.v`, as the platform's models race under Verilator.
   At full size only `make gate-reset UNIT=gal_top GATE_MEMORY=20` has run
   (18.3 GB in Icarus, on the netlists of an earlier tree).
-- Area: gal_rrec is 67,947 cells, most of them its root-buffer flip-flops
+- Area: gal_rrec is 127,666 cells at two list engines (67,947 at one), most
+  of them its four root buffers' flip-flops
   with their enable multiplexers, as ASAP7 has no enable flip-flop and the
   project has no clock-gate wrapper. gal_node keeps its 32-lane compare and
   its REP ranking in each of the 8 paths, because the paths evaluate in
