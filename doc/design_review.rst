@@ -227,9 +227,10 @@ has not been run.
        verdict of the job is committed. Every pair the job holds, whether
        running, loaded or part-filled, is released by tag before the store
        is cleared and the completion written.
-     - ``make test-top`` (engine2_stop), and ``make formal``
-       (gal_srch_store) with the stopped-job rule of gal_srch_store_chk.
-       Not yet run.
+     - ``make test-top`` (engine2_stop and engine2_stop_random), and
+       ``make formal`` (srch_store:order at two list engines and
+       srch_store:order_e1 at one) with the stopped-job rule of
+       gal_srch_store_chk. All pass.
    * - E2
      - The 60% target for a two-engine search does not follow from a front
        end of 600 cycles per hypothesis. At 600 cycles the single front end
@@ -243,8 +244,8 @@ has not been run.
      - ``make test-top-search-engines`` (search_bench in both builds) and
        ``make test-top`` (front_end_time per level). The benchmark takes
        51.1% of the one-engine cycles with memory latency 1 and 52.2% with
-       the random memory model. front_end_time fails at every level and is
-       listed as a known issue.
+       the random memory model. front_end_time fails and is listed as a
+       known issue (see E7).
    * - E3
      - In a two-size search with pairs per list engine, h4 of code C1 lands
        in a pair that holds C2 and h5 of C2 in one that holds C1, so most
@@ -264,6 +265,31 @@ has not been run.
        which are identical.
      - ``make test-top`` (search_noise_time at levels 4, 8 and 16). It fails
        at levels 4 and 8 and is listed as a known issue.
+   * - E6
+     - Job A is stopped while its oldest number (16) still decodes on list
+       engine 0 and later numbers (17, 19 and 20) wait in the store. If the
+       discarded numbers gave up their entries at once, the next job would
+       be given number 24, whose entry is still that of 16, and the aborted
+       verdict of 16 would be committed as that of 24.
+     - high
+     - Numbers leave the store in number order only, a discarded one once
+       it is the oldest and its verdict or release is in, and room is
+       counted from the numbers that have not left.
+     - ``make formal`` (srch_store:order, whose invariant
+       entries_hold_open_numbers says that the entries hold exactly the
+       numbers from the commit pointer on), the same assertion in every
+       simulation, and ``make test-top`` (engine2_stop_random). All pass.
+   * - E7
+     - The front-end budget (the gather's beats plus 40 cycles from
+       assignment to loaded) cannot hold for a hypothesis whose pair must
+       rebuild its schedule at levels 4 and 8. A full build of these codes
+       takes about 109 cycles against budgets near 68 and 96, builds are
+       made one at a time, and in the benchmark's shuffled mix of three
+       codes about two of three hypotheses rebuild.
+     - medium
+     - None in the plan, which keeps one build at a time in gal_cons. The
+       miss is listed as a known issue with its measured figures.
+     - ``make test-top`` (front_end_time, listed as failing).
    * - E5
      - The 1.5 million cells that the second list engine adds were doubted
        from a count of its flip-flops.

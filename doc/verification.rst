@@ -274,9 +274,8 @@ Two list engines
 The shipped build has two list engines, and ``make test-top`` runs at that
 build. The build ``engine1`` (``LAYOUT_BUILD=engine1``) has one list engine
 and must lint, pass the unit and top-level tests and give the figures of the
-one-engine design. None of the tests, measurements or the proof of this
-section has been run on this tree yet, so the section gives their targets
-and no measured figure.
+one-engine design. This section gives the checks and targets, and the
+README gives the measured figures and the known issues.
 
 Bound checkers
 ~~~~~~~~~~~~~~
