@@ -265,6 +265,16 @@ has not been run.
        which are identical.
      - ``make test-top`` (search_noise_time at levels 4, 8 and 16). It fails
        at levels 4 and 8 and is listed as a known issue.
+   * - E5
+     - The 1.5 million cells that the second list engine adds were doubted
+       from a count of its flip-flops.
+     - none
+     - Not taken. The figure is the sum of the one-engine syntheses of
+       gal_tree, gal_node, gal_sort and gal_crc (1,539,222 cells in the
+       Synthesis chapter). The largest part is gal_tree_fg (706,637 cells),
+       where the selection of the 128 LLRs that each path reads per cycle
+       from its LLR stage memory outweighs the memories' 32,768 flip-flops.
+     - ``make synth SYNTH_TOP=<module>`` for each of the four units
    * - E6
      - Job A is stopped while its oldest number (16) still decodes on list
        engine 0 and later numbers (17, 19 and 20) wait in the store. If the
@@ -290,13 +300,3 @@ has not been run.
      - None in the plan, which keeps one build at a time in gal_cons. The
        miss is listed as a known issue with its measured figures.
      - ``make test-top`` (front_end_time, listed as failing).
-   * - E5
-     - The 1.5 million cells that the second list engine adds were doubted
-       from a count of its flip-flops.
-     - none
-     - Not taken. The figure is the sum of the one-engine syntheses of
-       gal_tree, gal_node, gal_sort and gal_crc (1,539,222 cells in the
-       Synthesis chapter). The largest part is gal_tree_fg (706,637 cells),
-       where the selection of the 128 LLRs that each path reads per cycle
-       from its LLR stage memory outweighs the memories' 32,768 flip-flops.
-     - ``make synth SYNTH_TOP=<module>`` for each of the four units
