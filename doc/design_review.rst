@@ -300,3 +300,20 @@ has not been run.
      - None in the plan, which keeps one build at a time in gal_cons. The
        miss is listed as a known issue with its measured figures.
      - ``make test-top`` (front_end_time, listed as failing).
+   * - E8
+     - A stop meets another event of its job in one cycle: a start being
+       accepted, a verdict on a list engine that also has a loaded pair of
+       the job to release, the commit of one of its numbers, or an
+       assignment. Read loosely, a pair whose start is taken is also
+       released without a decode, the release is lost behind the verdict so
+       the completion never comes, or a committed verdict reaches the hit
+       logic after the stop.
+     - high
+     - No start of a stopped job is offered from the stop cycle on. A
+       release without a decode waits a cycle when the list engine's verdict
+       takes the store's port. A verdict of the job in the store's output
+       register is withdrawn in the stop cycle, and a hypothesis of a
+       stopped job is dropped at the issue stage and never assigned.
+     - ``make formal`` (srch:held, srch:buffers, srch:writes and
+       srch_store:order, whose harnesses take an abort in any cycle), and
+       ``make test-top`` (engine2_stop_random). All pass.
