@@ -7,16 +7,15 @@ blind-search jobs, and an uplink control encoder (N up to 1,024), behind
 AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
-Version 1.0 with a second list engine. The shipped build decodes two
-hypotheses of a search at a time on two identical list engines, and the
-build `engine1` has one list engine, as release 1.0 (tag `v1.0`) has. In
-release 1.0 every unit is routed on ASAP7 (gal_enc as its four parts, without its own
-3,652 cells) with no DRC violation and no negative slack at either corner,
-and the whole design passes a top-level test on its netlist at the build
-`top-small`. The second list engine is not yet released: gal_srch has not
-been laid out at two list engines, and the front-end budget per hypothesis
-and the noise-only decode time in a blind search miss their targets (see the
-known issues).
+Version 1.0 with a second list engine. The shipped build decodes two hypotheses
+of a search at a time on two identical list engines, and the build `engine1`
+has one list engine, as release 1.0 (tag `v1.0`) has. In release 1.0 every unit
+is routed on ASAP7 (gal_enc as its four parts, without its own 3,652 cells)
+with no DRC violation and no negative slack at either corner, and the whole
+design passes a top-level test on its netlist at the build `top-small`. The
+second list engine is not yet released: gal_srch has not been laid out at two
+list engines, and the front-end budget per hypothesis and the noise-only decode
+time in a blind search miss their targets (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
