@@ -42,109 +42,113 @@ report, or a negative slack.
    * - gal_host
      - +465 ps
      - write response valid to the 32-bit jobs-done count of gal_host_cpl
-     - 35,207
-     - 5,252
+     - 35,090
+     - 5,239
      - gal_host_cpl 7,752 cells (1,116 um^2), gal_host_disp of the decoder 4,935 cells (756 um^2)
-     - ``synth SYNTH_TOP=gal_host``, RTL of 32d9fc2
+     - ``synth SYNTH_TOP=gal_host``, RTL of 4a00c5d
    * - gal_dma
      - +176 ps
      - gal_dma_rd's held request through its issue arbiter to a beat address of the gather split
      - 28,087
      - 4,283
      - gal_dma_rd 18,138 cells (2,967 um^2), gal_dma_wr 4,843 cells (655 um^2)
-     - ``synth SYNTH_TOP=gal_dma``, RTL of 32d9fc2
+     - ``synth SYNTH_TOP=gal_dma``, RTL of 4a00c5d
    * - gal_srch
-     - +282 ps
-     - ring abort input through gal_srch_hit to the job hit count
-     - 31,075
-     - 4,477
-     - gal_srch_hit 13,829 cells (2,145 um^2), gal_srch_cand 6,723 cells (899 um^2)
-     - ``synth SYNTH_TOP=gal_srch``, RTL of 32d9fc2
+     - +219 ps
+     - through the verdict store, where gal_srch_store has its worst slack at its own boundary
+     - 47,305
+     - 6,703
+     - gal_srch_store 14,248 cells (1,914 um^2), gal_srch_hit 13,750 cells (2,136 um^2)
+     - ``synth SYNTH_TOP=gal_srch``, RTL of 03c8d12
    * - gal_rrec
-     - +474 ps
-     - root row read address to the first slot register
-     - 67,947
-     - 9,083
-     - one module with no parts below it (root buffer flip-flops with their enables, the 16-way read selection)
-     - ``synth SYNTH_TOP=gal_rrec``, RTL of 32d9fc2
+     - +426 ps
+     - inside gal_rrec, which has no parts below it
+     - 127,666
+     - 17,265
+     - one module with no parts below it (four root buffers' flip-flops with their enables, a 16-way read selection per pair)
+     - ``synth SYNTH_TOP=gal_rrec``, RTL of 4a00c5d
    * - gal_cons
-     - +757 ps
-     - read row register of the schedule RAM to the schedule read data port
-     - 65,804
-     - 10,888
-     - gal_cons_rank 27,103 cells (3,832 um^2), gal_cons_pi 27,130 cells (3,269 um^2)
-     - ``synth SYNTH_TOP=gal_cons``, RTL of 32d9fc2
+     - +646 ps
+     - in gal_cons's own logic
+     - 94,219
+     - 16,491
+     - gal_cons_pi 53,144 cells (6,351 um^2) with the four pairs' interleaver tables, gal_cons_rank 27,283 cells (3,857 um^2)
+     - ``synth SYNTH_TOP=gal_cons``, RTL of 4a00c5d
    * - gal_tree
      - +262 ps
      - partial-sum read level register of gal_tree_fg to a word of LLR stage memory 0
      - 790,004
      - 89,488
      - gal_tree_fg 706,637 cells (80,332 um^2) with the eight LLR stage memories, gal_tree_psum 78,184 cells (8,546 um^2)
-     - ``synth SYNTH_TOP=gal_tree``, RTL of 32d9fc2
+     - ``synth SYNTH_TOP=gal_tree``, RTL of 4a00c5d, in each of the two list engines
    * - gal_node
      - +19 ps
      - magnitude registers of gal_node_prep through the 32-lane compare, its popcount and the flip-list selection to the flip magnitudes of gal_node_spc
      - 588,137
      - 68,611
      - gal_node's own logic 103,826 cells (11,407 um^2), eight gal_node_prep of 30,349 cells (3,557 um^2) each
-     - ``synth SYNTH_TOP=gal_node``, RTL of 32d9fc2
+     - ``synth SYNTH_TOP=gal_node``, RTL of 4a00c5d, in each of the two list engines
    * - gal_sort
      - +363 ps
      - candidate input to the stage-1 beat counts
      - 37,080
      - 4,580
      - gal_sort_core, which holds every cell
-     - ``synth SYNTH_TOP=gal_sort``, RTL of 32d9fc2
+     - ``synth SYNTH_TOP=gal_sort``, RTL of 4a00c5d, in each of the two list engines
    * - gal_crc
      - +235 ps
      - to a chunk register of gal_crc_col
      - 124,001
      - 15,017
      - gal_crc_path 68,648 cells (8,290 um^2) with both sides of the abandonment rule for every slot, the event queue 15,915 cells (2,357 um^2)
-     - ``synth SYNTH_TOP=gal_crc``, RTL of 32d9fc2
+     - ``synth SYNTH_TOP=gal_crc``, RTL of 4a00c5d, in each of the two list engines
    * - gal_enc
      - +538 ps
      - inside gal_enc_out
      - 97,154
      - 11,889
      - gal_enc_out 37,589 cells (4,261 um^2), gal_enc_load 23,433 cells (2,914 um^2)
-     - ``synth SYNTH_TOP=gal_enc``, RTL of 5e1e110
+     - ``synth SYNTH_TOP=gal_enc``, RTL of 4a00c5d
    * - gal_top
      -  
      -  
      - 5
      - 1
      - the reset synchronizer and its ties
-     - ``synth-top``, RTL of b694603
+     - ``synth-top``, RTL of 4a00c5d
    * - total
      - +19 ps (``synth-top``)
-     - the gal_node path above
-     - 1,864,501
-     - 223,569
+     - the gal_node path above, in either list engine
+     - 3,507,970
+     - 417,263
      -  
      -  
 
-Every netlist of the table was synthesized from one tree, commit 5e1e110,
-and the RTL column names the last commit that changed each unit's sources.
-``make synth-top`` reports that none of their sources differ in that tree.
-gal_tree and gal_node were synthesized with ``SYNTH_STAGES=0``, which leaves
-the list-step stage searches out of their timing step.
+Every netlist of the table was synthesized at two list engines from one
+tree, and the RTL column names the last commit that changed each unit's
+sources. ``make synth-top`` reports that none of their sources differ in
+that tree. gal_tree and gal_node were synthesized with ``SYNTH_STAGES=0``,
+which leaves the list-step stage searches out of their timing step, and so
+were gal_srch, gal_rrec, gal_cons, gal_crc, gal_sort, gal_dma, gal_host and
+gal_enc. The list engine units are synthesized once and linked twice, as
+``g_engine[0]`` and ``g_engine[1]``.
 
-``make synth-top SYNTH_KEEP=<all ten units>`` linked 1,864,501 cells, the
-sum of the units' own reports and gal_top's 5 cells, and took 155 s of
-OpenSTA with 6.2 GB at most. The worst setup slack is +19 ps with no
-negative slack, at the gal_node path above, so no path between units is
-worse than the units alone. The worst path that crosses a unit boundary is
-+292 ps, from the current schedule record register of gal_tree_exec through
-the node command to the flip-count registers of gal_node_prep, in all eight
-paths. The timing is before placement, with no wire load, an ideal clock and
-no hold check.
+``make synth-top SYNTH_KEEP=<all ten units>`` linked 3,507,970 cells, the
+sum of the units' own reports with each list engine unit counted twice and
+gal_top's 5 cells, and took 387 s of OpenSTA with 11.5 GB at most. The
+worst setup slack is +19 ps with no negative slack, at the gal_node path
+above in either list engine, so no path between units is worse than the
+units alone. The worst path that crosses a unit boundary is +292 ps, from
+the current schedule record register of gal_tree_exec through the node
+command to the flip-count registers of gal_node_prep, in both list engines.
+The timing is before placement, with no wire load, an ideal clock and no
+hold check. The units were synthesized one or two at a time beside other
+work, and gal_tree took 73 minutes in Yosys with 4.9 GB at most.
 
 The modules of gal_node's eight paths are synthesized once and instanced
 eight times (``syn/share_paths.tcl``), which takes its synthesis from 68 to
-about 12 minutes without changing what is timed. gal_tree's synthesis took
-about 1 h 30 min in Yosys with 2.6 GB at most on a loaded machine. The
-list-step stage searches of ``syn/timing.tcl`` took more than an hour for
+about 12 minutes without changing what is timed (24 minutes beside other
+work at two list engines). The list-step stage searches of ``syn/timing.tcl`` took more than an hour for
 gal_node, and gal_tree's were stopped before they ended, so the rows of both
 below are from earlier runs of their RTL.
 

@@ -214,13 +214,14 @@ Each unit is synthesized alone at full size by `make synth
 SYNTH_TOP=<module>` at the slow corner with a 1,667 ps clock, and `make
 synth-top` times the whole design from the ten unit netlists and gal_top's
 own netlist, so that a path between two units is timed register to
-register. With every netlist synthesized from one tree (commit 5e1e110,
-whose RTL is that of this tree), the whole design has a worst setup slack of
-+19 ps with no negative slack (gal_node's prep-to-SPC path, the same as the
-unit alone), +292 ps on the worst path that crosses a unit boundary
-(gal_tree_exec to gal_node_prep), 1,864,501 cells and 223,569 um2. The
-Synthesis chapter has every unit's slack, cells, area and netlist commit,
-and the list-step loop stage by stage.
+register. With every netlist synthesized from one tree at two list engines
+(the RTL of this tree), the whole design has a worst setup slack of +19 ps
+with no negative slack (gal_node's prep-to-SPC path in either list engine,
+the same as the unit alone), +292 ps on the worst path that crosses a unit
+boundary (gal_tree_exec to gal_node_prep), 3,507,970 cells and 417,263 um2.
+OpenSTA took 387 s and 11.5 GB. The Synthesis chapter has every unit's
+slack, cells, area and netlist commit, and the list-step loop stage by
+stage.
 
 ## Layout
 
