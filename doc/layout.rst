@@ -59,6 +59,9 @@ Unit settings
    * - gal_sort
      - ``CORE_UTILIZATION`` 50
      - the cells fill the core (see below)
+   * - gal_cons
+     - ``CORE_UTILIZATION`` 28
+     - its 6,246 ports at two list engines (section Two list engines)
    * - all others
      - ``CORE_UTILIZATION`` 45, ``PLACE_DENSITY`` 0.60
      - shared default
@@ -95,6 +98,9 @@ into ``build/synth/<module>-<build>``.
    * - ``GAL_FG_WIDTH``
      - ``FgWidth``
      - 64
+   * - ``GAL_ENGINE_COUNT``
+     - ``EngineCount``
+     - 2
 
 The layout builds keep ``FgWidth`` at most half of the decoder's N and
 ``NodeMax`` at most ``FgWidth``, as the full build does, and no other shape
@@ -157,10 +163,10 @@ survivor's parent from the same field at every list size.
      - gal_tree, gal_node
    * - ``list1-n64``
      - ``GAL_LIST_MAX=1 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16 GAL_NODE_MAX=16``
-     - gal_crc
+     - gal_crc, gal_rrec
    * - ``n128``
      - ``GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=32``
-     - gal_rrec
+     - none (gal_rrec at one list engine)
    * - ``enc-n128``
      - ``GAL_ENC_LOG_N_MAX=7 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16
        GAL_NODE_MAX=16 GAL_MACRO_BITS_MIN=1024``
@@ -169,7 +175,11 @@ survivor's parent from the same field at every list size.
      - ``GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=7 GAL_ENC_LOG_N_MAX=7
        GAL_FG_WIDTH=16 GAL_NODE_MAX=16 GAL_MACRO_BITS_MIN=1024``
      - none
+   * - ``engine1``
+     - ``GAL_ENGINE_COUNT=1``
+     - none (the one-engine design)
 
+``engine1`` is the whole design with one list engine, as in release 1.0.
 ``top-small`` is the build of the whole design for its gate-level test
 (Synthesis chapter, section Whole design at top-small). No unit is laid out
 at it, and ``make test-builds`` runs no unit test at it.
@@ -619,6 +629,53 @@ layout or CI run, while testbench builds and simulations of other work ran
 beside it (a load average of 11 to 19 on the eight cores). ``make gate-reset UNIT=<module>`` passes on
 the final netlists of gal_dma, gal_rrec, gal_host, gal_cons, gal_tree,
 gal_node, gal_crc, gal_sort, gal_srch and every part of gal_enc.
+
+Two list engines
+----------------
+
+The second list engine changed gal_srch, gal_rrec and gal_cons, and the
+rows above are runs of the one-engine release RTL. At two list engines
+gal_rrec has four root buffers and 127,666 cells at full size. It is now
+laid out at ``list1-n64``, where it synthesizes to 22,402 cells (+737 ps),
+because at ``n128`` it is 40,369. gal_cons keeps ``enc-n128``, where it
+synthesizes to 45,561 cells and two macros (+586 ps), past 40,000 cells,
+because no smaller build elaborates. Its four pairs' interleaver tables leave
+it on 6,246 ports, which need about 600 um of die edge, so it is laid out at
+``CORE_UTILIZATION`` 28. gal_srch does not shrink at any build, as its
+widths follow the DCI payload, and it has 47,305 cells at full size. It has
+not been laid out at two list engines.
+
+Each run below was made with ``make pnr UNIT=<module>`` and four threads on
+a clone of the tree named in the table, one layout at a time, with testbench
+builds, simulations and syntheses of other work beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Setup slack WC / BC
+     - Hold slack WC / BC
+     - DRC
+     - Unrouted nets
+     - Cells
+     - Core
+     - Utilization
+     - Time
+     - Memory
+     - RTL
+   * - gal_rrec
+     - ``list1-n64``
+     - +317 / +746 ps
+     - +64 / +40 ps
+     - 0
+     - 0
+     - 21,963
+     - 6,835 um^2
+     - 46.4%
+     - 66 min
+     - 7.7 GB
+     - 4a00c5d
 
 Earlier runs
 ------------
