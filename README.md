@@ -205,8 +205,8 @@ gives the cost of each step.
 | encoder output at E = 8,192 | 32 coded bits per cycle (Uplink encoder chapter) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
 | reads in flight on one large gather | 8 | 8 at memory latency 0, 40 and 100 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
 | line and branch coverage per unit | at least 90% | lines 97.0% (gal_cons, where the functions that build the reliability tables run only at elaboration) to 100%, branch arms 95.5% (gal_tree) to 100% in every unit, every cover point hit | `coverage` |
-| a top-level test on the synthesized netlist | passes | `gate_smoke` (three DECODE and three ENCODE jobs at N = 128, L = 2) passes in 829 cycles on the netlists of the build `top-small` (374,146 cells) | `gate-decode GATE_TEST=gate_smoke LAYOUT_BUILD=top-small` |
-| netlist from X through reset | every control output known | passes on gal_top at `top-small`, on gal_top at full size (earlier tree), on the full-size netlists of gal_tree and gal_node, and on the final netlist of every routed unit and part | `gate-reset` |
+| a top-level test on the synthesized netlist | passes | `gate_smoke` (three DECODE and three ENCODE jobs at N = 128, L = 2) passes in 829 cycles on the netlists of the build `top-small` (374,146 cells) with the release 1.0 RTL, one list engine. Not run at two list engines | `gate-decode GATE_TEST=gate_smoke LAYOUT_BUILD=top-small` |
+| netlist from X through reset | every control output known | passes on gal_top at `top-small` and at full size (release 1.0 RTL and earlier, one list engine), on the full-size netlists of gal_tree and gal_node, and on the final netlist of every routed unit and part | `gate-reset` |
 
 ### Synthesis
 
