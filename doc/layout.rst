@@ -646,8 +646,8 @@ widths follow the DCI payload, and it has 47,305 cells at full size. It has
 not been laid out at two list engines.
 
 Each run below was made with ``make pnr UNIT=<module>`` and four threads on
-a clone of the tree named in the table, one layout at a time, with testbench
-builds, simulations and syntheses of other work beside it.
+a clone of this tree, one layout at a time, with testbench builds,
+simulations and syntheses of other work beside it.
 
 .. list-table::
    :header-rows: 1
@@ -676,6 +676,24 @@ builds, simulations and syntheses of other work beside it.
      - 66 min
      - 7.7 GB
      - 4a00c5d
+   * - gal_cons
+     - ``enc-n128``
+     - +426 / +764 ps
+     - +53 / +28 ps
+     - 0
+     - 0
+     - 45,416 and 2 macros
+     - 23,610 um^2
+     - 28.1%
+     - 63 min
+     - 17.0 GB
+     - 4a00c5d
+
+After the first pass of detailed routing, gal_rrec had 5,405 violations
+and needed four more passes (449, 234, 2 and 0), and gal_cons had 9,735 and
+needed four (897, 394, 11 and 0). gal_cons held 17.0 GB in detailed routing, so it ran
+after gal_rrec and not beside it. ``make gate-reset UNIT=<module>
+LAYOUT_BUILD=<build>`` passes on the final netlists of both.
 
 Earlier runs
 ------------

@@ -252,7 +252,7 @@ known issues).
 | gal_host | full size | 35,207 | +260 / +796 ps | +38 / +36 ps | 0 | 0 | 35,955 | 11,623 um2 | `pnr UNIT=gal_host` |
 | gal_dma | full size | 28,087 | +109 / +761 ps | +49 / +12 ps | 0 | 0 | 28,093 and 2 macros | 9,307 um2 | `pnr UNIT=gal_dma` |
 | gal_rrec | `list1-n64` (N up to 64, f/g width 16), two list engines | 127,666 | +317 / +746 ps | +64 / +40 ps | 0 | 0 | 21,963 | 6,835 um2 | `pnr UNIT=gal_rrec` |
-| gal_cons | `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits) | 65,804 | +597 / +857 ps | +55 / +20 ps | 0 | 0 | 33,906 and 1 macro | 11,037 um2 | `pnr UNIT=gal_cons` |
+| gal_cons | `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits), two list engines, core utilization 28% for its 6,246 ports | 94,219 | +426 / +764 ps | +53 / +28 ps | 0 | 0 | 45,416 and 2 macros | 23,610 um2 | `pnr UNIT=gal_cons` |
 | gal_tree | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 790,004 | +21 / +577 ps | +68 / +38 ps | 0 | 0 | 19,986 | 5,525 um2 | `pnr UNIT=gal_tree` |
 | gal_node | `list1-n128` | 588,137 | +82 / +700 ps | +56 / +42 ps | 0 | 0 | 31,689 | 8,956 um2 | `pnr UNIT=gal_node` |
 | gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | +151 / +708 ps | +62 / +32 ps | 0 | 0 | 34,846 | 9,516 um2 | `pnr UNIT=gal_crc` |
