@@ -687,6 +687,15 @@ hit fails ``make coverage``.
      - every rising edge of ``irq``
      - COAL_COUNT of 1 reached, COAL_COUNT above 1 reached, COAL_TIMER
        reached with fewer completions pending
+   * - engine_cg
+     - every start that a list engine takes
+     - the list engine (2), with the other list engine idle or decoding (2),
+       not crossed
+
+Line and branch figures merge the generate copies of the two list engines,
+so engine_cg is what shows that list engine 1 ran. Its two coverpoints are
+not crossed, because a start on list engine 1 while list engine 0 is idle
+depends on the timing of a test.
 
 The abort phases of DECODE and SEARCH are queued (completed with tag 0, so
 the descriptor was never read), held (read but never dispatched), staged
