@@ -177,8 +177,8 @@ package gal_pkg;
 
   typedef struct packed {
     logic [15:0] reserved_2;
-    logic [7:0] agg_level;
-    logic [7:0] start_cce;
+    logic [7:0]  agg_level;
+    logic [7:0]  start_cce;
   } gal_cand_entry_t;
 
   // job hand-off from gal_host to the engines
@@ -303,7 +303,7 @@ package gal_pkg;
 
   typedef struct packed {
     logic [PairIdxW-1:0] buffer;
-    logic [HypTagW-1:0] tag;
+    logic [HypTagW-1:0]  tag;
   } gal_buf_done_t;
 
   typedef struct packed {

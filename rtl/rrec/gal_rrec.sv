@@ -423,7 +423,7 @@ module gal_rrec
     end
   end
 
-  // Root buffer of each pair. The tree never reads the pair being filled, so during the stream
+  // root buffer of each pair. the tree never reads the pair being filled, so during the stream
   // the row selects of that pair read the rows of the incoming beat for combining.
   for (genvar p = 0; p < PairCount; p++) begin : g_pair
     localparam int unsigned Engine = p / PairsPerEngine;
@@ -519,7 +519,7 @@ module gal_rrec
     end
   end
 
-  // Root read port of each engine. It selects between the engine's own two pairs only, to keep
+  // root read port of each engine. it selects between the engine's own two pairs only, to keep
   // the wide read mux at two inputs whatever the engine count.
   for (genvar e = 0; e < EngineCount; e++) begin : g_engine
     logic [PairsPerEngine-1:0][1:0][FgWidth-1:0][LlrW-1:0] own_rows;

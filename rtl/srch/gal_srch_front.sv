@@ -385,8 +385,8 @@ module gal_srch_front
       };
   assign ready_code_next = code_to_ready ? code_code : ready_code_q;
 
-  // The code match of each pair is kept in a register, so the wide compare stays off the path
-  // from the pair state through the choice to the assignment registers. A pair only changes its
+  // the code match of each pair is kept in a register, so the wide compare stays off the path
+  // from the pair state through the choice to the assignment registers. a pair only changes its
   // code at an assignment, which clears its match.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,10 +400,10 @@ module gal_srch_front
     end
   end
 
-  // Pair choice within each engine: a free pair built for this code, a free pair, then a pair
-  // whose decode has ended before its verdict. An engine refills one pair at a time, and not
+  // pair choice within each engine: a free pair built for this code, a free pair, then a pair
+  // whose decode has ended before its verdict. an engine refills one pair at a time, and not
   // while the build of its last refill is still parked, because the park register holds one
-  // build. A free pair can be taken beside a parked build.
+  // build. a free pair can be taken beside a parked build.
   always_comb begin
     for (int e = 0; e < EngineCount; e++) begin
       logic [1:0] free_pair;
@@ -414,8 +414,7 @@ module gal_srch_front
         p = pair_index(e, b[0]);
         free_pair[b] = !pair_busy_q[p];
         match_pair[b] = pair_match_q[p];
-        reuse_pair[b] = pair_busy_q[p] && pair_ended_q[p] && !held_valid_q[e] &&
-            !park_valid_q[e];
+        reuse_pair[b] = pair_busy_q[p] && pair_ended_q[p] && !held_valid_q[e] && !park_valid_q[e];
       end
       engine_take[e]   = 1'b1;
       engine_within[e] = 1'b0;
@@ -454,7 +453,7 @@ module gal_srch_front
   end
 
   assign alloc_within = engine_within[alloc_engine];
-  assign ready_reuse  = engine_reuse[alloc_engine];
+  assign ready_reuse = engine_reuse[alloc_engine];
 
   assign alloc_pair = pair_index(int'(alloc_engine), alloc_within);
 
