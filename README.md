@@ -168,15 +168,18 @@ equivalent. Its stages took, in wall and processor time, test 946 s and
 2,163 s, mutants 673 s and 1,865 s, formal 605 s and 697 s, lint 420 s and
 174 s, elab 320 s and 132 s, and mutants-eqy 138 s and 160 s.
 
-On two cores (`taskset -c 0,1` and `JOBS=2`, fresh clone of 2f0be07, empty
-HOME, otherwise idle machine) `.ci/run` passed in 2,623 s (44 minutes) with
-about 5,050 s of processor time and the same results as above. Its stages
-took, in wall and processor time, test 2,297 s and 2,056 s, mutants 2,621 s
-and 1,723 s, formal 1,391 s and 759 s, lint 762 s and 180 s, elab 488 s and
-139 s, mutants-eqy 212 s and 181 s, and coverage 6 s. The test stage, most
-of it the top-level testbench build and its tests, and the mutant rows that
-wait for it set the wall time. The Verification chapter (section CI time)
-gives the cost of each step.
+On two cores (`taskset -c 0,1` and `JOBS=2`, fresh clone of ae7a250, the
+two-engine RTL of this tree, empty HOME, the other six cores running a
+gate-level reset check for the first five minutes) `.ci/run` passed in 2,703 s (45 minutes) with about 5,240 s of processor
+time: test 621 passed and 0 failed with `top.front_end_time` and
+`top.search_noise_time` listed, coverage passed, formal 29 of 29,
+mutants-eqy 6 of 6, and mutants killed 36 of 42 rows with the other 6 proved
+equivalent. Its stages took, in wall and processor time, test 2,540 s and
+2,281 s, mutants 2,702 s and 1,579 s, formal 1,280 s and 695 s, lint 1,298 s
+and 326 s, elab 656 s and 209 s, mutants-eqy 181 s and 142 s, and coverage
+4 s and 3 s. The test stage, most of it the top-level testbench build and
+its tests, and the mutant rows that wait for it set the wall time. The
+Verification chapter (section CI time) gives the cost of each step.
 
 ## Measured results
 
