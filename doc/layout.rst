@@ -642,12 +642,14 @@ synthesizes to 45,561 cells and two macros (+586 ps), past 40,000 cells,
 because no smaller build elaborates. Its four pairs' interleaver tables leave
 it on 6,246 ports, which need about 600 um of die edge, so it is laid out at
 ``CORE_UTILIZATION`` 28. gal_srch does not shrink at any build, as its
-widths follow the DCI payload, and it has 47,305 cells at full size. It has
-not been laid out at two list engines.
+widths follow the DCI payload, and it is laid out at full size with 47,305
+cells.
 
-Each run below was made with ``make pnr UNIT=<module>`` and four threads on
-a clone of this tree, one layout at a time, with testbench builds,
-simulations and syntheses of other work beside it.
+Each run below was made with ``make pnr UNIT=<module>`` on a clone of this
+tree, one layout at a time. gal_rrec and gal_cons ran with four threads,
+with testbench builds, simulations and syntheses of other work beside them.
+gal_srch ran with six threads and no other layout, synthesis or CI run on
+the machine.
 
 .. list-table::
    :header-rows: 1
@@ -688,12 +690,26 @@ simulations and syntheses of other work beside it.
      - 63 min
      - 17.0 GB
      - 4a00c5d
+   * - gal_srch
+     - full size
+     - +85 / +645 ps
+     - +43 / +29 ps
+     - 0
+     - 0
+     - 47,424
+     - 14,255 um^2
+     - 47.6%
+     - 41 min
+     - 14.5 GB
+     - 4fcb1ba
 
 After the first pass of detailed routing, gal_rrec had 5,405 violations
 and needed four more passes (449, 234, 2 and 0), and gal_cons had 9,735 and
-needed four (897, 394, 11 and 0). gal_cons held 17.0 GB in detailed routing, so it ran
-after gal_rrec and not beside it. ``make gate-reset UNIT=<module>
-LAYOUT_BUILD=<build>`` passes on the final netlists of both.
+needed four (897, 394, 11 and 0). gal_srch had 11,763 and needed five
+(1,536, 1,014, 22, 1 and 0), 28 minutes of detailed routing in all. gal_cons
+held 17.0 GB in detailed routing, so it ran after gal_rrec and not beside it.
+``make gate-reset UNIT=<module> LAYOUT_BUILD=<build>`` passes on the final
+netlists of all three (``make gate-reset UNIT=gal_srch`` at full size).
 
 Earlier runs
 ------------
