@@ -171,14 +171,15 @@ has not been run.
      - make synth times the full design, make pnr runs unit by unit, with
        reduced sizes past 40,000 cells and gal_sort at full size.
      - Timed before placement. ``make synth-top`` times the whole design
-       (1,864,501 cells) from the units' own netlists and gal_top's, all of
+       (3,507,970 cells at two list engines) from the units' own netlists and gal_top's, all of
        one tree, at +19 ps worst setup slack with no negative slack. Every
        unit synthesized alone with ``make synth SYNTH_TOP=<module>`` has
        positive setup slack, gal_node the least. ``make pnr`` routes gal_host,
        gal_dma, gal_srch and gal_sort at full size, gal_rrec, gal_cons,
        gal_tree, gal_node and gal_crc at their layout builds and gal_enc as
        its four parts, with no DRC violation and no negative slack at either
-       corner.
+       corner, gal_srch, gal_rrec and gal_cons at two list engines and the
+       others with the release 1.0 RTL.
    * - SR1
      - One abandonment threshold serves AL4 and AL16 hypotheses, but metrics
        scale with the combined LLR magnitudes, so a threshold that stops AL4
@@ -254,8 +255,8 @@ has not been run.
      - Within the chosen list engine a hypothesis takes the free pair whose
        built code matches its own.
      - ``make test-top`` (search_schedule_reuse, which counts rebuilds and
-       schedule waits). Its two-size job of 16 hypotheses has 8 rebuilds and
-       8 reuses at two engines, against 1 and 15 at one.
+       schedule waits). Its two-size job of 16 hypotheses has 6 rebuilds and
+       10 reuses at two engines, against 1 and 15 at one.
    * - E4
      - The noise-only share measured per list engine often has no full
        decode of the same code on that list engine, because the four DCIs of
