@@ -441,7 +441,8 @@ read or write of the job, and its decodes on every list engine are then
 stopped. From the cycle in which the decoder takes the stop, no verdict of
 the job is committed. A hit whose verdict has arrived and waits for that of
 an earlier hypothesis is therefore never written, and a candidate with two
-sizes reports no hit unless both were committed before the stop. The hit
+sizes reports no hit unless both were committed and its hit write issued
+before the stop. The hit
 records of a stopped job are a prefix, in candidate order, of those it would
 have written had it run to its end. A hit record write that the decoder
 issued before the stop can still appear on the AXI4 write channel after it,
@@ -831,8 +832,8 @@ records the ring's RING_TAIL at that moment as the abort tail. From then on
 the ring fetches nothing and dispatches nothing until the abort ends, and:
 
 * A job of ring r at an engine is stopped as soon as the engine can drop its
-  state. The engine still waits for its own issued AXI4 transactions, writes
-  no further hit, and returns done with STATUS_ABORTED. The hits of a
+  state. The engine still waits for its own issued AXI4 transactions, issues
+  no further hit write, and returns done with STATUS_ABORTED. The hits of a
   stopped decoder job follow `Decoder jobs`_. A job that finished before
   the abort reached it keeps the status it finished with, and so does a job
   whose completion is already queued or being written.
