@@ -7,15 +7,16 @@ blind-search jobs, and an uplink control encoder (N up to 1,024), behind
 AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
-Version 1.0 with a second list engine. The shipped build decodes two hypotheses
-of a search at a time on two identical list engines, and the build `engine1`
-has one list engine, as release 1.0 (tag `v1.0`) has. In release 1.0 every unit
-is routed on ASAP7 (gal_enc as its four parts, without its own 3,652 cells)
-with no DRC violation and no negative slack at either corner, and the whole
-design passes a top-level test on its netlist at the build `top-small`. The
-second list engine is not yet released: gal_srch has not been laid out at two
-list engines, and the front-end budget per hypothesis and the noise-only decode
-time in a blind search miss their targets (see the known issues).
+Version 1.1. The shipped build decodes two hypotheses of a search at a time
+on two identical list engines, and the build `engine1` has one list engine,
+as release 1.0 (tag `v1.0`) has. Every unit is routed on ASAP7 (gal_enc as
+its four parts, without its own 3,652 cells) with no DRC violation and no
+negative slack at either corner, gal_srch, gal_rrec and gal_cons at two list
+engines and the others with the release 1.0 RTL, which the second list engine
+left unchanged. The whole design passes a top-level test on its netlist at
+the build `top-small` with the release 1.0 RTL. The front-end budget per
+hypothesis and the noise-only decode time in a blind search miss their
+targets at two list engines (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -85,7 +86,7 @@ and runs). The register header for software is `sw/gal_regs.h`.
   schedule buffer with the hypothesis context and interleaver table in
   gal_cons). An 8-entry verdict store commits the verdicts in hypothesis
   order, so hits are written in candidate order whichever list engine
-  finishes first, and a stopped job writes no hit after its stop. BUILD
+  finishes first, and a stopped job issues no hit write after its stop. BUILD
   bits 19:16 give the list engine count. The build `engine1`
   (`LAYOUT_BUILD=engine1`) has one list engine.
 - The front end of the next hypothesis (gather, recovery, construction)
@@ -244,11 +245,9 @@ ports of a unit. `make gate-reset` passes on the final netlist of every
 routed unit and part. The Layout chapter gives the builds, the
 tests that each build passes and every run in detail.
 
-gal_rrec and gal_cons, which the second list engine changed, were laid out
-again with two list engines. The other rows are runs of the release 1.0
-RTL, and of those units only gal_srch has changed since. gal_srch has
-47,305 cells at two list engines and has not been laid out again (see the
-known issues).
+gal_srch, gal_rrec and gal_cons, which the second list engine changed, were
+laid out again with two list engines. The other rows are runs of the release
+1.0 RTL, which the second list engine did not change.
 
 | unit | layout build | cells at full size | setup slack WC / BC | hold slack WC / BC | DRC | unrouted nets | cells | core | make target |
 |---|---|---|---|---|---|---|---|---|---|
@@ -260,7 +259,7 @@ known issues).
 | gal_node | `list1-n128` | 588,137 | +82 / +700 ps | +56 / +42 ps | 0 | 0 | 31,689 | 8,956 um2 | `pnr UNIT=gal_node` |
 | gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | +151 / +708 ps | +62 / +32 ps | 0 | 0 | 34,846 | 9,516 um2 | `pnr UNIT=gal_crc` |
 | gal_sort | full size | 37,080 | +89 / +630 ps | +83 / +38 ps | 0 | 0 | 35,969 | 9,141 um2 | `pnr UNIT=gal_sort` |
-| gal_srch | full size, one list engine (release 1.0 RTL) | 31,075 | +89 / +670 ps | +44 / +26 ps | 0 | 0 | 30,497 | 9,564 um2 | `pnr UNIT=gal_srch` |
+| gal_srch | full size, two list engines | 47,305 | +85 / +645 ps | +43 / +29 ps | 0 | 0 | 47,424 | 14,255 um2 | `pnr UNIT=gal_srch` |
 | gal_enc | laid out as its four parts below, each at full size. Its own 3,652 cells (front end, job and event queues) are not laid out | 97,154 | | | | | | | `synth SYNTH_TOP=gal_enc` |
 | gal_enc_load | full size | 23,195 | +102 / +359 ps | +52 / +30 ps | 0 | 0 | 22,029 | 6,448 um2 | `pnr UNIT=gal_enc_load` |
 | gal_enc_asm | full size | 20,025 | +275 / +818 ps | +69 / +40 ps | 0 | 0 | 19,253 | 5,533 um2 | `pnr UNIT=gal_enc_asm` |
@@ -305,13 +304,7 @@ and `dv/formal/known_failures.txt`.
   run with the random memory model is reported and not checked, because the
   budget counts one gather beat a cycle, which that model does not deliver.
   Meeting the budget would take a faster or second schedule build in
-  gal_cons, which the plan of the second list engine does not have.
-- gal_srch has not been laid out at two list engines. It has 47,305 cells
-  there (the verdict store 14,248 and the hit logic 13,750), and no layout
-  build lowers it, because its widths follow the DCI payload rather than N.
-  A layout of that size was not fitted beside the other runs on this
-  machine. It synthesizes alone at +219 ps (`make synth SYNTH_TOP=gal_srch`),
-  and its row in the layout table is the one-engine release's.
+  gal_cons, which this design does not have.
 - Line and branch coverage merge the generate copies of the two list
   engines, and of the pairs in gal_rrec and gal_cons, so those figures
   cannot show that list engine 1 ran. The cover points of `engine_cg` (a
