@@ -1457,11 +1457,11 @@ and 33 s at ``-O0``, and their targets ran about 10 s longer at most at ``-O0``,
 so they stay at ``-O0``. Most of the gal_crc target is its case generator,
 which starts Python once for each of its 24 runs.
 
-On two cores of an otherwise idle machine (``taskset -c 0,1``, ``JOBS=2``,
-fresh clone of 2f0be07, empty HOME) ``.ci/run`` passed in 2,623 s of wall
-time with about 5,050 s of processor time, where the eight-core run of
-cd99287 in the README took 956 s and about 5,200 s. The stages took, in
-wall and processor time:
+On two cores (``taskset -c 0,1``, ``JOBS=2``, fresh clone of ae7a250 with
+two list engines, empty HOME) ``.ci/run`` passed in 2,703 s of wall time
+with about 5,240 s of processor time. A gate-level reset check ran on the
+other six cores for its first five minutes. The stages took, in wall and
+processor time:
 
 .. list-table::
    :header-rows: 1
@@ -1470,32 +1470,33 @@ wall and processor time:
      - Wall time
      - Processor time
    * - test
-     - 2,297 s
-     - 2,056 s
+     - 2,540 s
+     - 2,281 s
    * - mutants
-     - 2,621 s
-     - 1,723 s
+     - 2,702 s
+     - 1,579 s
    * - formal
-     - 1,391 s
-     - 759 s
+     - 1,280 s
+     - 695 s
    * - lint
-     - 762 s
-     - 180 s
+     - 1,298 s
+     - 326 s
    * - elab
-     - 488 s
-     - 139 s
+     - 656 s
+     - 209 s
    * - mutants-eqy
-     - 212 s
      - 181 s
+     - 142 s
    * - coverage
-     - 6 s
      - 4 s
+     - 3 s
 
 The side stages share the two cores with the test stage, so their wall
 times are several times their processor times. The test stage ends with
-test-top (2,297 s, the top-level testbench build and its tests), and the
-mutant rows of the top-level targets follow it, so the run ends 2 s after
-the mutants stage.
+test-top (the top-level testbench build and its tests), and the mutant rows
+of the top-level targets follow it, so the run ends 1 s after the mutants
+stage. The one-engine release tree (2f0be07) took 2,623 s on two cores, with
+test 2,297 s and mutants 2,621 s of wall time.
 
 Two earlier full runs of ``.ci/run`` were made on an 8-core machine that other
 builds shared, each with an empty HOME and a cold build folder. On six
