@@ -368,5 +368,26 @@ and `dv/formal/known_failures.txt`.
   within 5 cycles of an abort, and it takes at least 6), which a pipeline
   change could break. The assertion `event_queue_room` of gal_enc_chk fails
   on a push into a full queue in the gal_enc and top-level tests.
+- Gaps in the two-engine tests, found by reading the tests and checkers and
+  not yet closed. `engine2_hit_order` infers a full verdict store from the
+  handshakes and does not show that a ninth hypothesis was held back by it.
+  `engine2_two_sizes` requires the two sizes on different list engines over
+  all its rounds together, so the case of both sizes passing on different
+  engines is not required. `engine2_stop` counts a pair as loaded from
+  gal_rrec's filled handshake alone, without its built schedule, and its
+  gather-error rounds do not check that the hits written belong only to
+  candidates before the failing one (`engine2_stop_random` does).
+  `engine2_mixed_jobs` does not show that both list engines were waiting for
+  builds when the ENCODE job took gal_cons, and the 3,000-frame run does
+  not report how many frames each list engine decoded. The gal_srch unit
+  test refills no pair before its verdict (0 of 2 in every seed), so that
+  path is tested only at the top level. The verdict store proofs have no
+  cover for a committed verdict withdrawn by a stop, for a younger verdict
+  waiting behind an older one and then committed, or for verdicts of both
+  list engines in one cycle.
+- The pair index ports between gal_cons, gal_engine, gal_crc and gal_top are
+  written as two bits and gal_cons splits a pair number into engine and
+  pair by bit position, which holds only for two pairs per list engine, and
+  `gal_pkg` does not check that `EngineCount` is 1 or 2.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
