@@ -157,17 +157,16 @@ deliverable layout of the requirements, which comes after the paragraph that
 names `tests/cases/`, places the test-input folders under `dv/`. No file is
 taken from elsewhere, so there is no fixtures folder.
 
-The last full `.ci/run`, of commit cd99287 (this tree but for README
-edits, a change to `dv/gate/gate_top.py` that writes the same cell library
-and one name for the synthesis folders' build suffix in the Makefile, both
-used only by targets outside CI), passed in 956 s on all eight cores of an otherwise idle machine
-(empty HOME, fresh clone, cold build folder, ccache installed by the run),
-with about 5,200 s of processor time: test 560 passed and 0 failed with
-`top.search_noise_time` listed, coverage passed, formal 26 of 26,
-mutants-eqy 6 of 6, and mutants killed 32 of 38 rows with the other 6 proved
-equivalent. Its stages took, in wall and processor time, test 946 s and
-2,163 s, mutants 673 s and 1,865 s, formal 605 s and 697 s, lint 420 s and
-174 s, elab 320 s and 132 s, and mutants-eqy 138 s and 160 s.
+The last full `.ci/run`, of commit 4d30a5c (this tree but for edits of the
+README and the chapters in `doc/`), passed in 1,361 s on all eight cores of
+an otherwise idle machine (empty HOME, fresh clone, cold build folder, ccache
+installed by the run), with about 7,970 s of processor time: test 621
+passed and 0 failed with `top.front_end_time` and `top.search_noise_time`
+listed, coverage passed, formal 29 of 29, mutants-eqy 6 of 6, and mutants
+killed 36 of 42 rows with the other 6 proved equivalent. Its stages took, in
+wall and processor time, test 1,354 s and 3,071 s, mutants 871 s and
+2,917 s, formal 925 s and 1,010 s, lint 895 s and 445 s, elab 567 s and
+310 s, mutants-eqy 182 s and 204 s, and coverage 4 s and 4 s.
 
 On two cores (`taskset -c 0,1` and `JOBS=2`, fresh clone of ae7a250, the
 two-engine RTL of this tree, empty HOME, the other six cores running a
