@@ -236,6 +236,7 @@ package gal_pkg;
   localparam int unsigned PairsPerEngine = 2;
   localparam int unsigned PairCount = PairsPerEngine * EngineCount;
   localparam int unsigned PairIdxW = $clog2(PairCount);
+  localparam int unsigned EnginePairW = (PairsPerEngine > 1) ? $clog2(PairsPerEngine) : 1;
   localparam int unsigned VerdictSlots = 8;
   localparam int unsigned VerdictIdxW = $clog2(VerdictSlots);
 
