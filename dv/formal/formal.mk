@@ -11,6 +11,7 @@ FORMAL_PROOFS += sort:rule_l4 sort:bridge_l4 sort:witness_l4 sort:bound_l4 sort:
 FORMAL_PROOFS += sort:slots_l4
 FORMAL_PROOFS += sort:selection_l4
 FORMAL_PROOFS += srch_store:order srch_store:order_e1 srch_store:cover
+FORMAL_PROOFS += srch_store:cover_withdraw srch_store:cover_wait srch_store:cover_both
 
 # a proof passes only on its own DONE (PASS) line, so a failed, undecided, timed-out or crashed
 # run fails; the wall-clock bound here only catches a run that hangs past its own timeout

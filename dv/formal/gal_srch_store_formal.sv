@@ -247,12 +247,114 @@ module gal_srch_store_formal
 
   // reachability: a full store with a verdict held in the output register, a stop that
   // discards the number about to be presented, and a commit with every entry in use behind it
+`ifdef GAL_SRCH_STORE_COVER_FULL
   always_comb begin
     if (!init_q) begin
       cover (!store_front_room && u_dut.out_valid_q && !hit_store_ready);
       cover (u_dut.head_discard && !u_dut.entry_skip_q[head] && !stop_prev_q[u_dut.entry_hyp_q[head].job]);
       cover (out_take && store_hit_hyp.tag == 8'd9 && u_dut.count_q == CountW'(VerdictSlots));
     end
+  end
+`endif
+
+  // withdrawn by a stop: a verdict offered to the hit logic and not taken, its job's stop taken
+  // in the next cycle, and the number gone from the output register after that
+  logic               offer_q;
+  logic [HypTagW-1:0] offer_tag_q;
+  logic [SrchJobIdxW-1:0] offer_job_q;
+  logic               withdraw_q;
+  logic [HypTagW-1:0] withdraw_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      offer_q    <= 1'b0;
+      withdraw_q <= 1'b0;
+    end else begin
+      offer_q        <= store_hit_valid && !hit_store_ready && !job_stop[store_hit_hyp.job];
+      offer_tag_q    <= store_hit_hyp.tag;
+      offer_job_q    <= store_hit_hyp.job;
+      withdraw_q     <= offer_q && job_stop[offer_job_q] && !out_take;
+      withdraw_tag_q <= offer_tag_q;
+    end
+  end
+
+  // waiting verdicts: a number with its verdict in while an older open number has none
+  logic [ModelSlots-1:0] model_waiting;
+  logic [ModelSlots-1:0] model_waited_q;
+  logic                  older_pending;
+
+  always_comb begin
+    model_waiting = '0;
+    older_pending = 1'b0;
+    for (int n = 0; n < ModelSlots; n++) begin
+      if (HypTagW'(n) < count_q) begin
+        if (model_done_q[ModelIdxW'(next_leave_q+HypTagW'(n))] && older_pending) begin
+          model_waiting[ModelIdxW'(next_leave_q+HypTagW'(n))] = 1'b1;
+        end
+        if (!model_done_q[ModelIdxW'(next_leave_q+HypTagW'(n))]) older_pending = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      model_waited_q <= '0;
+    end else begin
+      model_waited_q <= model_waited_q | model_waiting;
+      if (assign_valid) model_waited_q[ModelIdxW'(assign_tag)] <= 1'b0;
+    end
+  end
+
+`ifdef GAL_SRCH_STORE_COVER_WITHDRAW
+  always_comb begin
+    if (!init_q) begin
+      cover (withdraw_q && !(u_dut.out_valid_q && store_hit_hyp.tag == withdraw_tag_q) &&
+             next_leave_q != withdraw_tag_q);
+    end
+  end
+`endif
+
+`ifdef GAL_SRCH_STORE_COVER_WAIT
+  always_comb begin
+    if (!init_q) begin
+      cover (out_take && model_waited_q[hit_slot]);
+    end
+  end
+`endif
+
+  // verdicts of both engines in one cycle, neither dropped nor aborted, and then both committed
+  if (EngineCount > 1) begin : g_both
+    logic               both_seen_q;
+    logic [HypTagW-1:0] both_tag_q [2];
+    logic [1:0]         both_taken_q;
+    logic               both_now;
+
+    assign both_now = (verdict_valid[1:0] == 2'b11) &&
+        ((verdict_dropped[1:0] | verdict_aborted[1:0]) == 2'b00);
+
+    always_ff @(posedge clk) begin
+      if (init_q) begin
+        both_seen_q  <= 1'b0;
+        both_taken_q <= '0;
+      end else begin
+        if (both_now && !both_seen_q) begin
+          both_seen_q   <= 1'b1;
+          both_tag_q[0] <= verdict_tag[0];
+          both_tag_q[1] <= verdict_tag[1];
+        end
+        for (int e = 0; e < 2; e++) begin
+          if (both_seen_q && out_take && store_hit_hyp.tag == both_tag_q[e]) both_taken_q[e] <= 1'b1;
+        end
+      end
+    end
+
+`ifdef GAL_SRCH_STORE_COVER_BOTH
+    always_comb begin
+      if (!init_q) begin
+        cover (both_taken_q == 2'b11);
+      end
+    end
+`endif
   end
 
 endmodule
