@@ -272,6 +272,115 @@ module gal_srch_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) store_top_job_busy == busy_due)
   else $error("%m: job busy %b, numbers in the store give %b", store_top_job_busy, busy_due);
 
+  // path covers, each counted for the testbench's report. Verilator runs a cover's action only
+  // in a build with user coverage (COV=1, the default), so a build without it counts nothing
+  int unsigned cover_withdraw_hits = 0;
+  int unsigned cover_wait_hits = 0;
+  int unsigned cover_both_hits = 0;
+
+  // a committed verdict offered and not taken, its job's stop taken in the next cycle, and the
+  // number gone from the output register after that
+  logic                   offer_q;
+  logic [    HypTagW-1:0] offer_tag_q;
+  logic [SrchJobIdxW-1:0] offer_job_q;
+  logic                   withdraw_q;
+  logic [    HypTagW-1:0] withdraw_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q    <= 1'b0;
+      withdraw_q <= 1'b0;
+    end else begin
+      offer_q        <= store_hit_valid && !hit_store_ready && !job_stop[store_hit_hyp.job];
+      offer_tag_q    <= store_hit_hyp.tag;
+      offer_job_q    <= store_hit_hyp.job;
+      withdraw_q     <= offer_q && job_stop[offer_job_q] && !out_take;
+      withdraw_tag_q <= offer_tag_q;
+    end
+  end
+
+  committed_verdict_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  withdraw_q && !(out_valid && (store_hit_hyp.tag == withdraw_tag_q)) &&
+                  (next_leave_q != withdraw_tag_q))
+    cover_withdraw_hits++;
+
+  // a number whose verdict is in while an older open number has none, later taken by the hit
+  // logic
+  logic [ModelSlots-1:0] model_waiting;
+  logic [ModelSlots-1:0] model_waited_q;
+  logic                  older_pending;
+
+  always_comb begin
+    model_waiting = '0;
+    older_pending = 1'b0;
+    for (int n = 0; n < ModelSlots; n++) begin
+      if (HypTagW'(n) < count_q) begin
+        if (model_done_q[slot(next_leave_q+HypTagW'(n))] && older_pending) begin
+          model_waiting[slot(next_leave_q+HypTagW'(n))] = 1'b1;
+        end
+        if (!model_done_q[slot(next_leave_q+HypTagW'(n))]) begin
+          older_pending = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_waited_q <= '0;
+    end else begin
+      model_waited_q <= model_waited_q | model_waiting;
+      if (front_store_assign_valid) begin
+        model_waited_q[slot(front_store_assign_hyp.tag)] <= 1'b0;
+      end
+    end
+  end
+
+  younger_verdict_waits_then_commits :
+  cover property (@(posedge clk) disable iff (!rst_n) out_take && model_waited_q[hit_slot])
+    cover_wait_hits++;
+
+  // verdicts of both engines in one cycle, neither dropped nor aborted, both taken by the hit
+  // logic later
+  if (EngineCount > 1) begin : g_both
+    logic               both_seen_q;
+    logic [HypTagW-1:0] both_tag_q  [2];
+    logic [        1:0] both_taken_q;
+    logic               both_now;
+
+    assign both_now = (front_store_verdict_valid[1:0] == 2'b11) &&
+        !front_store_verdict_dropped[0] && !front_store_verdict_dropped[1] &&
+        !front_store_verdict[0].aborted && !front_store_verdict[1].aborted;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        both_seen_q  <= 1'b0;
+        both_taken_q <= '0;
+      end else begin
+        if (both_now) begin
+          both_seen_q   <= 1'b1;
+          both_taken_q  <= '0;
+          both_tag_q[0] <= front_store_verdict_tag[0];
+          both_tag_q[1] <= front_store_verdict_tag[1];
+        end else begin
+          for (int e = 0; e < 2; e++) begin
+            if (both_seen_q && out_take && (store_hit_hyp.tag == both_tag_q[e])) begin
+              both_taken_q[e] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    both_engines_in_one_cycle :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    both_seen_q && (both_taken_q != 2'b11) && out_take &&
+                    (((store_hit_hyp.tag == both_tag_q[0]) && both_taken_q[1]) ||
+                     ((store_hit_hyp.tag == both_tag_q[1]) && both_taken_q[0])))
+      cover_both_hits++;
+  end
+
 endmodule
 
 bind gal_srch_store gal_srch_store_chk u_gal_srch_store_chk (
