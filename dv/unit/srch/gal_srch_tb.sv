@@ -297,6 +297,7 @@ module gal_srch_tb;
   } verdict_wait_t;
 
   longint unsigned end_cycles[$];
+  int unsigned verdict_lag_min = 1;
   int unsigned verdict_lag_max = 12;
   int unsigned decode_jitter_max = 0;
 
@@ -368,7 +369,7 @@ module gal_srch_tb;
             pending.verdict.rnti_index = RntiIdxW'(engine_plan.rnti_index);
             pending.verdict.abs_metric = AbsPmW'(engine_plan.abs_metric);
             pending.verdict.payload = engine_plan.payload;
-            pending.delay = 1 + $urandom_range(verdict_lag_max);
+            pending.delay = verdict_lag_min + $urandom_range(verdict_lag_max);
             verdict_queue.push_back(pending);
             engine_busy <= 1'b0;
             tree_srch_end_valid[e] <= 1'b1;
@@ -393,6 +394,190 @@ module gal_srch_tb;
             crc_srch_verdict_valid[e] <= 1'b1;
             crc_srch_verdict[e] <= verdict_queue[0].verdict;
           end
+        end
+      end
+    end
+  end
+
+  // refills ahead of a verdict, from the ports: the gather and fill of the next hypothesis go
+  // into a pair after its end event and before its verdict, the build waits for the verdict,
+  // the verdict goes to the store under the ended decode's number, and the pair passes to the
+  // new hypothesis without being released
+  typedef struct {
+    bit                 active;
+    bit                 verdict_seen;
+    logic [HypTagW-1:0] old_tag;
+    logic [HypTagW-1:0] new_tag;
+    longint unsigned    end_cycle;
+  } refill_t;
+
+  refill_t refill_of[PairCount];
+  bit pair_due[PairCount];
+  bit pair_ended[PairCount];
+  bit pair_awaits_start[PairCount];
+  bit pass_check_due[PairCount];
+  longint unsigned pair_end_cycle[PairCount];
+  logic [HypTagW-1:0] pair_run_tag[PairCount];
+  int unsigned engine_run_pair[EngineCount];
+  int unsigned monitor_fills;
+  int unsigned monitor_gathers;
+  longint unsigned monitor_gather_cycle[int unsigned];
+  int unsigned refill_fill_pair[int unsigned];
+  gal_srch_hyp_t assigned_hyp[logic [HypTagW-1:0]];
+  gal_verdict_t refill_commit_due[logic [HypTagW-1:0]];
+  int unsigned refill_count = 0;
+  int unsigned refill_same_cycle_count = 0;
+  int unsigned refill_started_count = 0;
+  int unsigned refill_commit_count = 0;
+  bit refill_strict = 0;
+
+  function automatic void refill_error(string what);
+    $display("ERROR at cycle %0d: refill: %s", cycle, what);
+    failures++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < PairCount; p++) begin
+        refill_of[p]         = '{0, 0, '0, '0, 0};
+        pair_due[p]          = 0;
+        pair_ended[p]        = 0;
+        pair_awaits_start[p] = 0;
+        pass_check_due[p]    = 0;
+      end
+      monitor_fills   = 0;
+      monitor_gathers = 0;
+      monitor_gather_cycle.delete();
+      refill_fill_pair.delete();
+      refill_commit_due.delete();
+    end else begin
+      // the pair stays with the refilled hypothesis after the verdict
+      for (int p = 0; p < PairCount; p++) begin
+        if (pass_check_due[p]) begin
+          pass_check_due[p] = 0;
+          if (!u_dut.u_front.pair_busy_q[p] ||
+              u_dut.u_front.pair_hyp_q[p].tag != refill_of[p].new_tag) begin
+            refill_error($sformatf("pair %0d released at the verdict of %0d instead of passing to %0d",
+                                   p, refill_of[p].old_tag, refill_of[p].new_tag));
+          end
+        end
+      end
+
+      // nothing is offered to a pair whose verdict is due before its end event, and no build
+      // before the verdict
+      if (srch_cons_build_valid && pair_due[srch_cons_build.buffer]) begin
+        refill_error($sformatf("build of %0d offered to pair %0d before the verdict of %0d",
+                               srch_cons_build.ctx.tag, srch_cons_build.buffer,
+                               pair_run_tag[srch_cons_build.buffer]));
+      end
+      if (srch_rrec_fill_valid && pair_due[srch_rrec_fill.buffer] &&
+          !pair_ended[srch_rrec_fill.buffer]) begin
+        refill_error($sformatf("fill of %0d offered to pair %0d before the end event of %0d",
+                               srch_rrec_fill.tag, srch_rrec_fill.buffer,
+                               pair_run_tag[srch_rrec_fill.buffer]));
+      end
+
+      if (srch_dma_gather_req_valid && dma_srch_gather_req_ready) begin
+        monitor_gather_cycle[monitor_gathers] = cycle;
+        if (refill_fill_pair.exists(monitor_gathers) &&
+            cycle <= refill_of[refill_fill_pair[monitor_gathers]].end_cycle) begin
+          refill_error($sformatf("gather %0d taken before the end event of its pair",
+                                 monitor_gathers));
+        end
+        monitor_gathers++;
+      end
+
+      if (srch_rrec_fill_valid && rrec_srch_fill_ready) begin
+        int unsigned p;
+        bit verdict_now;
+        p = int'(srch_rrec_fill.buffer);
+        verdict_now = crc_srch_verdict_valid[p/PairsPerEngine] &&
+            srch_crc_verdict_ready[p/PairsPerEngine] &&
+            (int'(crc_srch_verdict[p/PairsPerEngine].buffer) == p % PairsPerEngine);
+        if (refill_strict && pair_awaits_start[p]) begin
+          refill_error($sformatf("pair %0d filled with %0d before its refilled hypothesis %0d started",
+                                 p, srch_rrec_fill.tag, refill_of[p].new_tag));
+        end
+        if (pair_due[p] && verdict_now) begin
+          refill_same_cycle_count++;
+        end else if (pair_due[p]) begin
+          refill_count++;
+          refill_of[p] = '{1, 0, pair_run_tag[p], srch_rrec_fill.tag, pair_end_cycle[p]};
+          refill_fill_pair[monitor_fills] = p;
+          if (monitor_gather_cycle.exists(monitor_fills) &&
+              monitor_gather_cycle[monitor_fills] <= pair_end_cycle[p]) begin
+            refill_error($sformatf("gather of %0d taken before the end event of %0d on pair %0d",
+                                   srch_rrec_fill.tag, pair_run_tag[p], p));
+          end
+        end
+        monitor_fills++;
+      end
+
+      if (u_dut.front_store_assign_valid) begin
+        assigned_hyp[u_dut.front_store_assign_hyp.tag] = u_dut.front_store_assign_hyp;
+        refill_commit_due.delete(u_dut.front_store_assign_hyp.tag);
+      end
+
+      // the ended decode's verdict is stored and committed as that hypothesis
+      if (u_dut.store_hit_valid && u_dut.hit_store_ready &&
+          refill_commit_due.exists(u_dut.store_hit_hyp.tag)) begin
+        gal_verdict_t v;
+        v = refill_commit_due[u_dut.store_hit_hyp.tag];
+        refill_commit_count++;
+        if (u_dut.store_hit_hyp != assigned_hyp[u_dut.store_hit_hyp.tag] ||
+            u_dut.store_hit_verdict.hit != v.hit ||
+            u_dut.store_hit_verdict.rnti_index != v.rnti_index ||
+            u_dut.store_hit_verdict.abs_metric != v.abs_metric ||
+            u_dut.store_hit_verdict.payload != v.payload) begin
+          refill_error($sformatf("number %0d committed with another hypothesis or verdict",
+                                 u_dut.store_hit_hyp.tag));
+        end
+        refill_commit_due.delete(u_dut.store_hit_hyp.tag);
+      end
+
+      for (int e = 0; e < EngineCount; e++) begin
+        if (crc_srch_verdict_valid[e] && srch_crc_verdict_ready[e]) begin
+          int unsigned p;
+          p = PairsPerEngine * e + int'(crc_srch_verdict[e].buffer);
+          if (refill_of[p].active && !refill_of[p].verdict_seen) begin
+            refill_of[p].verdict_seen = 1;
+            pass_check_due[p] = 1;
+            pair_awaits_start[p] = 1;
+            if (!u_dut.front_store_verdict_valid[e] ||
+                u_dut.front_store_verdict_tag[e] != refill_of[p].old_tag ||
+                u_dut.front_store_verdict_dropped[e] ||
+                u_dut.front_store_verdict[e].hit != crc_srch_verdict[e].hit ||
+                u_dut.front_store_verdict[e].aborted != crc_srch_verdict[e].aborted ||
+                u_dut.front_store_verdict[e].abs_metric != crc_srch_verdict[e].abs_metric ||
+                u_dut.front_store_verdict[e].payload != crc_srch_verdict[e].payload) begin
+              refill_error($sformatf("verdict of %0d on pair %0d not stored as number %0d",
+                                     crc_srch_verdict[e].tag, p, refill_of[p].old_tag));
+            end
+            refill_commit_due[refill_of[p].old_tag] = crc_srch_verdict[e];
+          end
+          pair_due[p] = 0;
+        end
+        if (tree_srch_end_valid[e]) begin
+          pair_ended[engine_run_pair[e]] = 1;
+          pair_end_cycle[engine_run_pair[e]] = cycle;
+        end
+        if (srch_tree_start_valid[e] && tree_srch_start_ready[e]) begin
+          int unsigned p;
+          p = PairsPerEngine * e + int'(srch_tree_start[e].buffer);
+          if (pair_awaits_start[p]) begin
+            if (srch_tree_start[e].tag == refill_of[p].new_tag) begin
+              refill_started_count++;
+            end else if (refill_strict) begin
+              refill_error($sformatf("pair %0d started with %0d, refilled with %0d", p,
+                                     srch_tree_start[e].tag, refill_of[p].new_tag));
+            end
+            pair_awaits_start[p] = 0;
+            refill_of[p].active  = 0;
+          end
+          pair_due[p] = 1;
+          pair_ended[p] = 0;
+          pair_run_tag[p] = srch_tree_start[e].tag;
+          engine_run_pair[e] = p;
         end
       end
     end

@@ -1416,6 +1416,111 @@ task automatic test_random(int unsigned jobs);
   report("srch_random", errors_before);
 endtask
 
+// verdicts held back well past the end event, so that each list engine refills an ended pair
+// ahead of its verdict
+task automatic test_search_refill();
+  int unsigned errors_before = failures;
+  int unsigned refills_first = refill_count;
+  int unsigned started_first = refill_started_count;
+  int unsigned commits_first = refill_commit_count;
+  int unsigned refills;
+  verdict_lag_min = 60;
+  verdict_lag_max = 140;
+  refill_strict   = 1;
+  for (int n = 0; n < 3; n++) begin
+    logic [AxiAddrW-1:0] src = take_addr(128 * 64), dst = take_addr(64 * 32);
+    logic [AxiAddrW-1:0] cand = take_addr(256);
+    cand_t list[$];
+    gal_job_t job;
+    for (int i = 0; i < 12; i++) list.push_back('{CceIdxW'(2 * i), 2});
+    write_list(cand, list);
+    job = search_job(n % RingCount, 30, 0, 64, list.size(), 2, src, dst, cand);
+    foreach (list[i]) begin
+      plan(src + AxiAddrW'(CceBytes * list[i].start_cce), 216, 30, $urandom_range(1),
+           $urandom_range(1), 100 + i, $urandom_range(60, 20));
+    end
+    run_search("srch_search_refill", job, list);
+  end
+  refill_strict   = 0;
+  verdict_lag_min = 1;
+  verdict_lag_max = 12;
+  refills = refill_count - refills_first;
+  $display(
+      "refill: %0d pairs refilled before their verdict in srch_search_refill, %0d refilled hypotheses started on their pair, %0d ended decodes committed after their pair's refill",
+      refills, refill_started_count - started_first, refill_commit_count - commits_first);
+  check(refills > 0, "no pair refilled before its verdict");
+  check(refill_started_count - started_first == refills,
+        "a refilled hypothesis did not start on its pair");
+  check(refill_commit_count - commits_first == refills,
+        "an ended decode of a refilled pair was not committed");
+  report("srch_search_refill", errors_before);
+endtask
+
+// hit writes held by a slow write response, so that committed verdicts wait in the store's
+// output register, and an abort of the search while one of them is offered there
+task automatic test_store_withdraw();
+  int unsigned errors_before = failures;
+  int unsigned first = dones.size();
+  int unsigned withdrawn_first = u_dut.u_store.u_gal_srch_store_chk.cover_withdraw_hits;
+  int unsigned offered = 0;
+  int unsigned writes;
+  logic [AxiAddrW-1:0] src = take_addr(128 * 64), dst = take_addr(64 * 32);
+  logic [AxiAddrW-1:0] cand = take_addr(256);
+  cand_t list[$];
+  hyp_expect_t hyps[$];
+  gal_hit_t hits[$];
+  gal_job_t job;
+  for (int i = 0; i < 10; i++) list.push_back('{CceIdxW'(2 * i), 2});
+  write_list(cand, list);
+  job = search_job(3, 30, 0, 64, list.size(), 1, src, dst, cand);
+  foreach (list[i]) plan(src + AxiAddrW'(CceBytes * list[i].start_cce), 216, 30, 1, 0, i, 20);
+  search_expect(job, list, hyps, hits);
+  write_rsp_delay = 300;
+  push_job(job);
+  for (int i = 0; i < 20000 && offered < 8; i++) begin
+    @(posedge clk);
+    offered = (u_dut.store_hit_valid && !u_dut.hit_store_ready) ? offered + 1 : 0;
+  end
+  check(offered == 8, "no committed verdict held in the output register");
+  host_srch_abort[3] <= 1'b1;
+  wait_dones(first + 1, "srch_store_withdraw");
+  host_srch_abort[3] <= 1'b0;
+  write_rsp_delay = 3;
+  writes = count_writes(dst, dst + 4096);
+  check_done(first, 3, STATUS_ABORTED, writes, "search stopped with a verdict in the output register");
+  check(writes < hits.size(), "hits written after the abort");
+  for (int h = 0; h < writes && h < hits.size(); h++) begin
+    check_record(dst + AxiAddrW'(HitBytes * h), hits[h], $sformatf("hit %0d before the abort", h));
+  end
+  check(u_dut.u_store.u_gal_srch_store_chk.cover_withdraw_hits > withdrawn_first,
+        "the verdict offered at the abort was not withdrawn");
+  follow_up("srch_store_withdraw");
+  report("srch_store_withdraw", errors_before);
+endtask
+
+// the path covers of gal_srch_store_chk, counted over the whole run
+task automatic report_store_covers();
+  int unsigned errors_before = failures;
+  int unsigned withdrawn = u_dut.u_store.u_gal_srch_store_chk.cover_withdraw_hits;
+  int unsigned waited = u_dut.u_store.u_gal_srch_store_chk.cover_wait_hits;
+  int unsigned both = u_dut.u_store.u_gal_srch_store_chk.cover_both_hits;
+  $display(
+      "store covers: %0d committed verdicts withdrawn by a stop, %0d verdicts committed after waiting behind an older number, %0d verdict pairs of both engines in one cycle committed",
+      withdrawn, waited, both);
+  check(withdrawn > 0, "cover committed_verdict_withdrawn never hit");
+  if (EngineCount > 1) begin
+    check(waited > 0, "cover younger_verdict_waits_then_commits never hit");
+    check(both > 0, "cover both_engines_in_one_cycle never hit");
+  end else begin
+    $display(
+        "store covers: one list engine returns verdicts in number order, so only the withdrawal is required");
+  end
+  if (failures != errors_before) begin
+    $display("store covers: a cover counts only in a build with user coverage (COV=1)");
+  end
+  report("srch_store_covers", errors_before);
+endtask
+
 task automatic check_idle();
   int unsigned errors_before = failures;
   wait_cycles(20);
@@ -1470,8 +1575,13 @@ initial begin
   test_search_choice();
   test_search_stop(30);
   test_random(40);
+  test_search_refill();
+  test_store_withdraw();
   test_reset();
   check_idle();
+  report_store_covers();
+  $display("refill: %0d pairs refilled before their verdict in the run, %0d with the verdict in the cycle of the fill",
+           refill_count, refill_same_cycle_count);
 
   $display("srch testbench: %0d errors", failures);
   if (failures != 0) $fatal(1, "srch testbench failed");

@@ -3,7 +3,8 @@ SRCH_SEEDS := 1 2 3 4 5 6 7 8
 SRCH_TESTS := decode_basic decode_overlap gather_error write_error bad_code abort_gather \
   abort_staged abort_decode abort_write abort_at_accept abort_verdict search_basic search_sizes \
   search_threshold search_bad_list search_abort search_full search_abort_list search_abort_sizes \
-  search_carry search_random search_engines search_choice search_stop random reset idle_after
+  search_carry search_random search_engines search_choice search_stop random search_refill \
+  store_withdraw reset idle_after store_covers
 # one object per generated file, so that a mutant copy recompiles only the files its line
 # changes, whatever its job count
 SRCH_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) --output-groups 0 -Wno-fatal \
@@ -34,7 +35,7 @@ test-srch: $(SRCH_BUILD)/obj/Vgal_srch_tb
 	  rc=$$?; \
 	  complete=0; \
 	  if grep -q "^srch testbench: [0-9]* errors" $$out; then complete=1; fi; \
-	  grep -E "^overlap" $$out | sed "s/^/seed $$seed: /"; \
+	  grep -E "^(overlap|refill|store covers)" $$out | sed "s/^/seed $$seed: /"; \
 	  for test in $(SRCH_TESTS); do \
 	    if [ $$complete -eq 1 ] && grep -q "^TEST srch_$$test PASS" $$out; then \
 	      echo "TEST srch_$$test.$$seed PASS"; \
