@@ -272,19 +272,18 @@ module gal_srch_store_chk
   assert property (@(posedge clk) disable iff (!rst_n) store_top_job_busy == busy_due)
   else $error("%m: job busy %b, numbers in the store give %b", store_top_job_busy, busy_due);
 
-  // path covers, each counted for the testbench's report. Verilator runs a cover's action only
-  // in a build with user coverage (COV=1, the default), so a build without it counts nothing
-  int unsigned cover_withdraw_hits = 0;
-  int unsigned cover_wait_hits = 0;
-  int unsigned cover_both_hits = 0;
+  // path covers, counted for the testbench. Verilator runs a cover's action only in a build
+  // with user coverage (COV=1, the default), so a build without it counts nothing.
+  int unsigned                   cover_withdraw_hits = 0;
+  int unsigned                   cover_wait_hits = 0;
+  int unsigned                   cover_both_hits = 0;
 
-  // a committed verdict offered and not taken, its job's stop taken in the next cycle, and the
-  // number gone from the output register after that
-  logic                   offer_q;
-  logic [    HypTagW-1:0] offer_tag_q;
-  logic [SrchJobIdxW-1:0] offer_job_q;
-  logic                   withdraw_q;
-  logic [    HypTagW-1:0] withdraw_tag_q;
+  // committed verdict withdrawn by a stop
+  logic                          offer_q;
+  logic        [    HypTagW-1:0] offer_tag_q;
+  logic        [SrchJobIdxW-1:0] offer_job_q;
+  logic                          withdraw_q;
+  logic        [    HypTagW-1:0] withdraw_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,8 +304,7 @@ module gal_srch_store_chk
                   (next_leave_q != withdraw_tag_q))
     cover_withdraw_hits++;
 
-  // a number whose verdict is in while an older open number has none, later taken by the hit
-  // logic
+  // younger verdict waiting behind an older number
   logic [ModelSlots-1:0] model_waiting;
   logic [ModelSlots-1:0] model_waited_q;
   logic                  older_pending;
@@ -341,11 +339,10 @@ module gal_srch_store_chk
   cover property (@(posedge clk) disable iff (!rst_n) out_take && model_waited_q[hit_slot])
     cover_wait_hits++;
 
-  // verdicts of both engines in one cycle, neither dropped nor aborted, both taken by the hit
-  // logic later
+  // clean verdicts of both engines in one cycle
   if (EngineCount > 1) begin : g_both
     logic               both_seen_q;
-    logic [HypTagW-1:0] both_tag_q  [2];
+    logic [HypTagW-1:0] both_tag_q   [2];
     logic [        1:0] both_taken_q;
     logic               both_now;
 

@@ -257,13 +257,12 @@ module gal_srch_store_formal
   end
 `endif
 
-  // withdrawn by a stop: a verdict offered to the hit logic and not taken, its job's stop taken
-  // in the next cycle, and the number gone from the output register after that
-  logic               offer_q;
-  logic [HypTagW-1:0] offer_tag_q;
+  // committed verdict withdrawn by a stop
+  logic                   offer_q;
+  logic [    HypTagW-1:0] offer_tag_q;
   logic [SrchJobIdxW-1:0] offer_job_q;
-  logic               withdraw_q;
-  logic [HypTagW-1:0] withdraw_tag_q;
+  logic                   withdraw_q;
+  logic [    HypTagW-1:0] withdraw_tag_q;
 
   always_ff @(posedge clk) begin
     if (init_q) begin
@@ -278,7 +277,7 @@ module gal_srch_store_formal
     end
   end
 
-  // waiting verdicts: a number with its verdict in while an older open number has none
+  // younger verdict waiting behind an older number
   logic [ModelSlots-1:0] model_waiting;
   logic [ModelSlots-1:0] model_waited_q;
   logic                  older_pending;
@@ -322,11 +321,11 @@ module gal_srch_store_formal
   end
 `endif
 
-  // verdicts of both engines in one cycle, neither dropped nor aborted, and then both committed
+  // clean verdicts of both engines in one cycle
   if (EngineCount > 1) begin : g_both
     logic               both_seen_q;
-    logic [HypTagW-1:0] both_tag_q [2];
-    logic [1:0]         both_taken_q;
+    logic [HypTagW-1:0] both_tag_q   [2];
+    logic [        1:0] both_taken_q;
     logic               both_now;
 
     assign both_now = (verdict_valid[1:0] == 2'b11) &&
@@ -343,7 +342,8 @@ module gal_srch_store_formal
           both_tag_q[1] <= verdict_tag[1];
         end
         for (int e = 0; e < 2; e++) begin
-          if (both_seen_q && out_take && store_hit_hyp.tag == both_tag_q[e]) both_taken_q[e] <= 1'b1;
+          if (both_seen_q && out_take && store_hit_hyp.tag == both_tag_q[e])
+            both_taken_q[e] <= 1'b1;
         end
       end
     end

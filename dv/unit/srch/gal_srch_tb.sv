@@ -399,10 +399,7 @@ module gal_srch_tb;
     end
   end
 
-  // refills ahead of a verdict, from the ports: the gather and fill of the next hypothesis go
-  // into a pair after its end event and before its verdict, the build waits for the verdict,
-  // the verdict goes to the store under the ended decode's number, and the pair passes to the
-  // new hypothesis without being released
+  // refills ahead of a verdict
   typedef struct {
     bit                 active;
     bit                 verdict_seen;
@@ -451,7 +448,7 @@ module gal_srch_tb;
       refill_fill_pair.delete();
       refill_commit_due.delete();
     end else begin
-      // the pair stays with the refilled hypothesis after the verdict
+      // pair passed on, not released
       for (int p = 0; p < PairCount; p++) begin
         if (pass_check_due[p]) begin
           pass_check_due[p] = 0;
@@ -463,8 +460,7 @@ module gal_srch_tb;
         end
       end
 
-      // nothing is offered to a pair whose verdict is due before its end event, and no build
-      // before the verdict
+      // fill after the end event, build after the verdict
       if (srch_cons_build_valid && pair_due[srch_cons_build.buffer]) begin
         refill_error($sformatf("build of %0d offered to pair %0d before the verdict of %0d",
                                srch_cons_build.ctx.tag, srch_cons_build.buffer,
@@ -518,7 +514,7 @@ module gal_srch_tb;
         refill_commit_due.delete(u_dut.front_store_assign_hyp.tag);
       end
 
-      // the ended decode's verdict is stored and committed as that hypothesis
+      // commit of the ended decode
       if (u_dut.store_hit_valid && u_dut.hit_store_ready &&
           refill_commit_due.exists(u_dut.store_hit_hyp.tag)) begin
         gal_verdict_t v;

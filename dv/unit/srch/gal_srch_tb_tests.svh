@@ -1416,8 +1416,7 @@ task automatic test_random(int unsigned jobs);
   report("srch_random", errors_before);
 endtask
 
-// verdicts held back well past the end event, so that each list engine refills an ended pair
-// ahead of its verdict
+// verdicts held back well past the end event
 task automatic test_search_refill();
   int unsigned errors_before = failures;
   int unsigned refills_first = refill_count;
@@ -1456,8 +1455,7 @@ task automatic test_search_refill();
   report("srch_search_refill", errors_before);
 endtask
 
-// hit writes held by a slow write response, so that committed verdicts wait in the store's
-// output register, and an abort of the search while one of them is offered there
+// abort with a committed verdict in the store's output register
 task automatic test_store_withdraw();
   int unsigned errors_before = failures;
   int unsigned first = dones.size();
@@ -1498,7 +1496,7 @@ task automatic test_store_withdraw();
   report("srch_store_withdraw", errors_before);
 endtask
 
-// the path covers of gal_srch_store_chk, counted over the whole run
+// store path covers over the run
 task automatic report_store_covers();
   int unsigned errors_before = failures;
   int unsigned withdrawn = u_dut.u_store.u_gal_srch_store_chk.cover_withdraw_hits;
@@ -1515,9 +1513,9 @@ task automatic report_store_covers();
     $display(
         "store covers: one list engine returns verdicts in number order, so only the withdrawal is required");
   end
-  if (failures != errors_before) begin
-    $display("store covers: a cover counts only in a build with user coverage (COV=1)");
-  end
+`ifndef GAL_COV_NAME
+  check(0, "built without user coverage (COV=0), so no cover action ran");
+`endif
   report("srch_store_covers", errors_before);
 endtask
 
