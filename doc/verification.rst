@@ -341,6 +341,56 @@ proof looks at the contents of a verdict (hit flag, RNTI index, metric and
 payload). Those are checked end to end by the top-level tests, which compare
 every hit record with the C model's.
 
+The checker also covers three paths of the store: a committed verdict in the
+output register withdrawn by a stop (``committed_verdict_withdrawn``), a
+verdict that waits in its entry behind an older number and is then committed
+(``younger_verdict_waits_then_commits``), and verdicts of both list engines
+taken in one cycle and both committed (``both_engines_in_one_cycle``). The
+gal_srch unit test counts their hits over each seed and fails the seed in
+``srch_store_covers`` when one is not hit. With one list engine the verdicts
+arrive in number order, so only the withdrawal is required at the build
+``engine1``. Verilator runs the action of a cover only in a build with user
+coverage (``COV=1``, the default), and a build without it fails this test.
+
+Unit test
+~~~~~~~~~
+
+The list engine models of ``make test-srch`` send a decode's end event and
+return its verdict some cycles later, as gal_crc does, so a pair whose decode
+has ended can take the next hypothesis before its verdict. A monitor on the
+ports of gal_srch checks every such refill in every test:
+
+* the gather and fill of the next hypothesis are offered only after the
+  pair's end event,
+* no build is offered to the pair until its verdict has been taken,
+* the verdict goes to the verdict store in the cycle it is taken, under the
+  number of the decode that ended and with its hit flag, metric and payload,
+  and is committed with that number's own hypothesis record,
+* the pair is still busy and holds the new hypothesis in the cycle after the
+  verdict, so it is passed on without a release.
+
+The test ``srch_search_refill`` holds every verdict 60 to 200 cycles after
+its end event during three searches of 12 hypotheses each. It also requires
+every refilled hypothesis to start on its own pair before any other fill
+goes there, and fails when no pair is refilled ahead of its verdict. The
+test ``srch_store_withdraw`` holds the hit writes with a write response of
+300 cycles and aborts a search while a committed verdict waits in the output
+register of the store, then requires a prefix of the hits, their count in
+the done and the withdrawal cover.
+
+.. list-table:: Refills ahead of a verdict per seed (``make test-srch``, seeds 1 to 8)
+   :header-rows: 1
+
+   * - Build
+     - In ``srch_search_refill``
+     - Over the whole seed
+   * - two list engines
+     - 24
+     - 777 to 1,087
+   * - ``engine1``
+     - 30
+     - 991 to 1,110
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -437,7 +487,12 @@ alone by k-induction, with the rules of its inputs assumed, in the task
 ``srch_store:order`` at two list engines and ``srch_store:order_e1`` at one.
 The task ``srch_store:cover`` reaches a full store with a verdict held in
 the output register, a stop that discards the number about to be committed
-and a commit with all 8 entries in use behind it. Each
+and a commit with all 8 entries in use behind it. The tasks
+``srch_store:cover_withdraw``, ``srch_store:cover_wait`` and
+``srch_store:cover_both`` reach the three paths of the checker's covers
+above, at two list engines and a depth of 10 cycles, and fail when their
+cover is not reached. Each took at most 2 s when run alone as ``make
+formal`` runs it. Each
 property is also a concurrent assertion in ``gal_srch_store_chk``, and each
 task passes only on its own ``DONE (PASS)`` line.
 

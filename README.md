@@ -378,12 +378,15 @@ and `dv/formal/known_failures.txt`.
   candidates before the failing one (`engine2_stop_random` does).
   `engine2_mixed_jobs` does not show that both list engines were waiting for
   builds when the ENCODE job took gal_cons, and the 3,000-frame run does
-  not report how many frames each list engine decoded. The gal_srch unit
-  test refills no pair before its verdict (0 of 2 in every seed), so that
-  path is tested only at the top level. The verdict store proofs have no
-  cover for a committed verdict withdrawn by a stop, for a younger verdict
-  waiting behind an older one and then committed, or for verdicts of both
-  list engines in one cycle.
+  not report how many frames each list engine decoded. In the gal_srch unit
+  test, the check that a pair passes to its refilled hypothesis without a
+  release reads the pair state inside gal_srch rather than a port, and the
+  check that every refilled hypothesis then starts on its pair runs only in
+  `srch_search_refill`, because a stopped job may release such a pair
+  without a start. Its store covers of a verdict waiting behind an older
+  number and of verdicts of both list engines in one cycle are unreachable
+  with one list engine and are required only at two, and the covers are
+  counted only in a build with user coverage (`COV=1`).
 - The pair index ports between gal_cons, gal_engine, gal_crc and gal_top are
   written as two bits and gal_cons splits a pair number into engine and
   pair by bit position, which holds only for two pairs per list engine, and

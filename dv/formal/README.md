@@ -54,6 +54,9 @@ them.
 | `srch_store:order` | k-induction, 4 | smtbmc yices | every assigned number leaves the verdict store once, committed or discarded, in number order, a committed number has its verdict and is not dropped, aborted or of a job whose stop was seen, a discarded number has its verdict and is dropped, aborted or of a stopped job, a number with its verdict leaves within two cycles unless the hit logic holds the output register, the room flag is set exactly while fewer than 8 entries are in use, and the busy flag of a job is set exactly while the store holds one of its numbers, with helper invariants tying each entry to the number it holds |
 | `srch_store:order_e1` | k-induction, 4 | smtbmc yices | the properties of `srch_store:order` with one engine (`GAL_ENGINE_COUNT=1`) |
 | `srch_store:cover` | cover, 24 | smtbmc yices | a full store with a verdict held in the output register, a stop that discards the number about to be presented, and a commit with all 8 entries in use behind it are reached |
+| `srch_store:cover_withdraw` | cover, 10 | smtbmc yices | a committed verdict offered to the hit logic and not taken is withdrawn from the output register by a stop of its job taken in the next cycle |
+| `srch_store:cover_wait` | cover, 10 | smtbmc yices | a verdict that arrives while an older number in the store has none waits in its entry and is then taken by the hit logic |
+| `srch_store:cover_both` | cover, 10 | smtbmc yices | verdicts of both engines, neither dropped nor aborted, are taken in one cycle and both are taken by the hit logic later |
 
 The tasks run side by side, `FORMAL_JOBS` at a time (`JOBS` unless given),
 and `.ci/run` runs two at a time beside the test stage, or one on fewer than
@@ -108,6 +111,22 @@ along with every property and helper invariant of the task. The `order_e1`
 task repeats the proof with one engine. With `FORMAL_JOBS=2` on a loaded
 machine, the order task took 15 s of processor time, `order_e1` 9 s and the
 cover task 6 s.
+
+The three path covers run at two engines, each in its own task with its own
+define (`GAL_SRCH_STORE_COVER_WITHDRAW`, `_WAIT` and `_BOTH`), and the older
+cover task takes `GAL_SRCH_STORE_COVER_FULL`. They are reached at steps 5, 6
+and 6, so a depth of 10 leaves room, and a cover not reached by then fails its
+task. Each was run alone by `dv/formal/prove.sh` pinned to one core, as in
+the table below, and took 1 s (`cover_withdraw`), 2 s (`cover_wait`) and
+1 s (`cover_both`) of wall time and at most 1 s of the processor time that SymbiYosys reports. A task
+whose cover is not reached runs to its depth of 10, within its timeout of
+300 s. A stop withdraws a verdict from the output register, so the withdrawal
+cover looks for a verdict offered and not taken, its job's stop in the next
+cycle and the number gone from the output register and from the wrapper's
+queue in the cycle after. No simulation runs the wrapper, so the same three
+covers are `cover property` statements in `gal_srch_store_chk`, and `make
+test-srch` fails a seed in which one of them is not hit (only the withdrawal
+at one engine, where verdicts come in number order).
 
 The gal_srch job count is unbounded. Its helper invariants tie the open jobs
 to the job table, so the induction step closes at step 2 of 3.
