@@ -117,13 +117,13 @@ define (`GAL_SRCH_STORE_COVER_WITHDRAW`, `_WAIT` and `_BOTH`), and the older
 cover task takes `GAL_SRCH_STORE_COVER_FULL`. They are reached at steps 5, 6
 and 6, so a depth of 10 leaves room, and a cover not reached by then fails its
 task. Each was run alone by `dv/formal/prove.sh` pinned to one core, as in
-the table below, and took 1 s (`cover_withdraw`), 2 s (`cover_wait`) and
-1 s (`cover_both`) of wall time and at most 1 s of the processor time that SymbiYosys reports. A task
-whose cover is not reached runs to its depth of 10, within its timeout of
-300 s. A stop withdraws a verdict from the output register, so the withdrawal
-cover looks for a verdict offered and not taken, its job's stop in the next
-cycle and the number gone from the output register and from the wrapper's
-queue in the cycle after. No simulation runs the wrapper, so the same three
+the table below, and took 1 s (`cover_withdraw`), 2 s (`cover_wait`) and 1 s
+(`cover_both`) of wall time and at most 1 s of the processor time that
+SymbiYosys reports. A task whose cover is not reached runs to its depth of
+10, within its timeout of 300 s. The withdrawal cover looks for a verdict
+offered to the hit logic and not taken, a stop of its job in the next cycle,
+and the number gone from the output register and from the wrapper's queue
+one cycle later. No simulation runs the wrapper, so the same three
 covers are `cover property` statements in `gal_srch_store_chk`, and `make
 test-srch` fails a seed in which one of them is not hit (only the withdrawal
 at one engine, where verdicts come in number order).
