@@ -357,8 +357,9 @@ Unit test
 
 The list engine models of ``make test-srch`` send a decode's end event and
 return its verdict some cycles later, as gal_crc does, so a pair whose decode
-has ended can take the next hypothesis before its verdict. A monitor on the
-ports of gal_srch checks every such refill in every test:
+has ended can take the next hypothesis before its verdict. A monitor in the
+testbench checks every such refill in every test, from the ports of gal_srch
+and of its verdict store and from the pair state of gal_srch:
 
 * the gather and fill of the next hypothesis are offered only after the
   pair's end event,
@@ -369,8 +370,9 @@ ports of gal_srch checks every such refill in every test:
 * the pair is still busy and holds the new hypothesis in the cycle after the
   verdict, so it is passed on without a release.
 
-The test ``srch_search_refill`` holds every verdict 60 to 200 cycles after
-its end event during three searches of 12 hypotheses each. It also requires
+The test ``srch_search_refill`` holds each verdict for 60 to 200 cycles,
+counted once the verdicts before it on its list engine have gone, during
+three searches of 12 hypotheses each. It also requires
 every refilled hypothesis to start on its own pair before any other fill
 goes there, and fails when no pair is refilled ahead of its verdict. The
 test ``srch_store_withdraw`` holds the hit writes with a write response of
@@ -387,7 +389,7 @@ the done and the withdrawal cover.
    * - two list engines
      - 24
      - 777 to 1,087
-   * - ``engine1``
+   * - ``engine1`` (``LAYOUT_BUILD=engine1``)
      - 30
      - 991 to 1,110
 
