@@ -500,8 +500,12 @@ module gal_srch_tb;
           refill_count++;
           refill_of[p] = '{1, 0, pair_run_tag[p], srch_rrec_fill.tag, pair_end_cycle[p]};
           refill_fill_pair[monitor_fills] = p;
+          if (!pair_ended[p]) begin
+            refill_error($sformatf("fill of %0d taken into pair %0d before the end event of %0d",
+                                   srch_rrec_fill.tag, p, pair_run_tag[p]));
+          end
           if (monitor_gather_cycle.exists(monitor_fills) &&
-              monitor_gather_cycle[monitor_fills] <= pair_end_cycle[p]) begin
+              (!pair_ended[p] || monitor_gather_cycle[monitor_fills] <= pair_end_cycle[p])) begin
             refill_error($sformatf("gather of %0d taken before the end event of %0d on pair %0d",
                                    srch_rrec_fill.tag, pair_run_tag[p], p));
           end
