@@ -230,8 +230,17 @@ package gal_pkg;
     logic err;
   } gal_llr_beat_t;
 
+  // elaboration stops at an engine count other than 1 or 2
+  function automatic int unsigned engine_count_checked(input int unsigned count);
+    if (count < 1 || count > 2) begin
+      $fatal(1, "gal_pkg: GAL_ENGINE_COUNT is %0d, and only 1 or 2 list engines are supported",
+             count);
+    end
+    return count;
+  endfunction
+
   // list engines, each with two buffer pairs of its own: pair p belongs to engine p / 2
-  localparam int unsigned EngineCount = `GAL_ENGINE_COUNT;
+  localparam int unsigned EngineCount = engine_count_checked(`GAL_ENGINE_COUNT);
   localparam int unsigned EngineIdxW = (EngineCount > 1) ? $clog2(EngineCount) : 1;
   localparam int unsigned PairsPerEngine = 2;
   localparam int unsigned PairCount = PairsPerEngine * EngineCount;
@@ -323,7 +332,7 @@ package gal_pkg;
 
   // list engine
   typedef struct packed {
-    logic buffer;
+    logic [EnginePairW-1:0] buffer;
     logic [HypTagW-1:0] tag;
     logic [ListLogW-1:0] list_log2;
   } gal_engine_start_t;
@@ -362,7 +371,7 @@ package gal_pkg;
   } gal_node_rel_t;
 
   typedef struct packed {
-    logic buffer;
+    logic [EnginePairW-1:0] buffer;
     logic [HypTagW-1:0] tag;
     logic hit;
     logic aborted;
@@ -419,7 +428,7 @@ package gal_pkg;
   } gal_crc_op_t;
 
   typedef struct packed {
-    logic buffer;
+    logic [EnginePairW-1:0] buffer;
     logic [HypTagW-1:0] tag;
     logic [DciAW-1:0] a;
     logic [DciKW-1:0] k;

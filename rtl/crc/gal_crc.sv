@@ -19,8 +19,8 @@ module gal_crc
     output logic              crc_tree_stop,
 
     // hypothesis context
-    input gal_hyp_ctx_t [1:0]                         cons_eng_ctx,
-    input logic         [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi,
+    input gal_hyp_ctx_t [PairsPerEngine-1:0]                         cons_eng_ctx,
+    input logic         [PairsPerEngine-1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi,
 
     // job manager
     input  logic         srch_eng_abort,
@@ -209,7 +209,7 @@ module gal_crc
 
   // sequencer: splits node bits into groups of CrcLanes u positions
 
-  logic decode_buffer_q;
+  logic [EnginePairW-1:0] decode_buffer_q;
   logic [HypTagW-1:0] decode_tag_q;
   logic [DciAW-1:0] decode_a_q;
   logic [DciKW-1:0] decode_k_q;
@@ -340,7 +340,7 @@ module gal_crc
       group_q <= '0;
       info_count_q <= '0;
       seq_decode_q <= 1'b0;
-      decode_buffer_q <= 1'b0;
+      decode_buffer_q <= '0;
       decode_tag_q <= '0;
       decode_a_q <= '0;
       decode_k_q <= '0;
@@ -396,18 +396,20 @@ module gal_crc
   end
 
   // the patterns hold no entry past the build's K
-  logic [1:0][CrcKMax-1:0][DciKW-1:0] pi_used;
+  logic [PairsPerEngine-1:0][CrcKMax-1:0][DciKW-1:0] pi_used;
 
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < PairsPerEngine; b++) begin
       pi_used[b] = cons_crc_pi[b][CrcKMax-1:0];
     end
   end
 
   if (CrcKMax < DciKMax) begin : g_pi_tail
-    logic unused_pi_tail;
+    logic [PairsPerEngine-1:0] unused_pi_tail;
 
-    assign unused_pi_tail = ^{cons_crc_pi[1][DciKMax-1:CrcKMax], cons_crc_pi[0][DciKMax-1:CrcKMax]};
+    for (genvar b = 0; b < PairsPerEngine; b++) begin : g_buffer
+      assign unused_pi_tail[b] = ^cons_crc_pi[b][DciKMax-1:CrcKMax];
+    end
   end
 
   gal_crc_col u_col (

@@ -5,11 +5,11 @@ module gal_crc_col
     input logic rst_n,
 
     // decode start
-    input logic                                     decode_start,
-    input logic                                     decode_buffer,
-    input logic [DciAW-1:0]                         decode_a,
-    input logic [DciKW-1:0]                         decode_k,
-    input logic [      1:0][CrcKMax-1:0][DciKW-1:0] crc_pi,
+    input logic                                              decode_start,
+    input logic [   EnginePairW-1:0]                         decode_buffer,
+    input logic [         DciAW-1:0]                         decode_a,
+    input logic [         DciKW-1:0]                         decode_k,
+    input logic [PairsPerEngine-1:0][CrcKMax-1:0][DciKW-1:0] crc_pi,
 
     // parity state of the 24 leading ones
     output logic [DciCrcW-1:0] col_seed,

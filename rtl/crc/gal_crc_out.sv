@@ -8,14 +8,14 @@ module gal_crc_out
     output logic            out_path_ready,
     input  gal_crc_winner_t path_out_winner,
 
-    input logic [1:0][CrcKMax-1:0][DciKW-1:0] crc_pi,
+    input logic [PairsPerEngine-1:0][CrcKMax-1:0][DciKW-1:0] crc_pi,
 
     output logic         crc_srch_verdict_valid,
     input  logic         srch_crc_verdict_ready,
     output gal_verdict_t crc_srch_verdict
 );
 
-  localparam int unsigned VerdictDepth = 2;
+  localparam int unsigned VerdictDepth = PairsPerEngine;
   localparam int unsigned VerdictCountW = $clog2(VerdictDepth + 1);
 
   typedef enum logic [1:0] {
@@ -130,7 +130,7 @@ module gal_crc_out
     end
   end
 
-  // two verdicts can wait, one per buffer pair
+  // one verdict can wait per buffer pair
 
   logic [VerdictCountW-1:0] verdict_count;
   logic unused_count;

@@ -10,15 +10,15 @@ module gal_crc_path
     output logic                     path_op_ready,
 
     // decode context
-    input logic                             decode_buffer,
-    input logic [   HypTagW-1:0]            decode_tag,
-    input logic [     DciAW-1:0]            decode_a,
-    input logic [     DciKW-1:0]            decode_k,
-    input logic [RntiCountW-1:0]            decode_rnti_count,
-    input logic [   RntiMax-1:0][RntiW-1:0] decode_rnti,
-    input logic [  AbandonW-1:0]            decode_threshold,
-    input logic [     LogNW-1:0]            decode_n_log2,
-    input logic [   DciCrcW-1:0]            col_seed,
+    input logic [EnginePairW-1:0]            decode_buffer,
+    input logic [    HypTagW-1:0]            decode_tag,
+    input logic [      DciAW-1:0]            decode_a,
+    input logic [      DciKW-1:0]            decode_k,
+    input logic [ RntiCountW-1:0]            decode_rnti_count,
+    input logic [    RntiMax-1:0][RntiW-1:0] decode_rnti,
+    input logic [   AbandonW-1:0]            decode_threshold,
+    input logic [      LogNW-1:0]            decode_n_log2,
+    input logic [    DciCrcW-1:0]            col_seed,
 
     output logic path_stop,
     output logic path_stop_rule,
@@ -71,7 +71,7 @@ module gal_crc_path
 
   // decode context, taken at the start so that the next decode can set up behind this one
 
-  logic ctx_buffer_q;
+  logic [EnginePairW-1:0] ctx_buffer_q;
   logic [HypTagW-1:0] ctx_tag_q;
   logic [DciAW-1:0] ctx_a_q;
   logic [DciKW-1:0] ctx_k_q;
@@ -81,7 +81,7 @@ module gal_crc_path
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_buffer_q <= 1'b0;
+      ctx_buffer_q <= '0;
       ctx_tag_q <= '0;
       ctx_a_q <= '0;
       ctx_k_q <= '0;

@@ -17,21 +17,21 @@ module gal_engine
     output gal_verdict_t      crc_srch_verdict,
 
     // root llr buffers
-    output logic                          tree_rrec_root_rd_en,
-    output logic                          tree_rrec_root_rd_buffer,
-    output logic [RootRowW-1:0]           tree_rrec_root_rd_row_a,
-    output logic [RootRowW-1:0]           tree_rrec_root_rd_row_b,
-    input  logic [ FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_a,
-    input  logic [ FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_b,
+    output logic                             tree_rrec_root_rd_en,
+    output logic [EnginePairW-1:0]           tree_rrec_root_rd_buffer,
+    output logic [   RootRowW-1:0]           tree_rrec_root_rd_row_a,
+    output logic [   RootRowW-1:0]           tree_rrec_root_rd_row_b,
+    input  logic [    FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_a,
+    input  logic [    FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_b,
 
     // schedule buffers and hypothesis context
-    output logic                                                    tree_cons_sched_rd_en,
-    output logic                                                    tree_cons_sched_rd_buffer,
-    output logic           [SchedAddrW-1:0]                         tree_cons_sched_rd_addr,
-    input  gal_sched_rec_t                                          cons_tree_sched_rd_data,
-    input  gal_sched_rec_t [           1:0]                         cons_tree_sched_first,
-    input  gal_hyp_ctx_t   [           1:0]                         cons_eng_ctx,
-    input  logic           [           1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi
+    output logic                                                        tree_cons_sched_rd_en,
+    output logic           [   EnginePairW-1:0]                         tree_cons_sched_rd_buffer,
+    output logic           [    SchedAddrW-1:0]                         tree_cons_sched_rd_addr,
+    input  gal_sched_rec_t                                              cons_tree_sched_rd_data,
+    input  gal_sched_rec_t [PairsPerEngine-1:0]                         cons_tree_sched_first,
+    input  gal_hyp_ctx_t   [PairsPerEngine-1:0]                         cons_eng_ctx,
+    input  logic           [PairsPerEngine-1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi
 );
 
   logic node_sort_cand_valid;

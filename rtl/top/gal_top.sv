@@ -160,18 +160,18 @@ module gal_top
 
   // hand-off buffers, one read path of each per engine
   logic [EngineCount-1:0] tree_rrec_root_rd_en;
-  logic [EngineCount-1:0] tree_rrec_root_rd_buffer;
+  logic [EngineCount-1:0][EnginePairW-1:0] tree_rrec_root_rd_buffer;
   logic [EngineCount-1:0][RootRowW-1:0] tree_rrec_root_rd_row_a;
   logic [EngineCount-1:0][RootRowW-1:0] tree_rrec_root_rd_row_b;
   logic [EngineCount-1:0][FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_a;
   logic [EngineCount-1:0][FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_b;
   logic [EngineCount-1:0] tree_cons_sched_rd_en;
-  logic [EngineCount-1:0] tree_cons_sched_rd_buffer;
+  logic [EngineCount-1:0][EnginePairW-1:0] tree_cons_sched_rd_buffer;
   logic [EngineCount-1:0][SchedAddrW-1:0] tree_cons_sched_rd_addr;
   gal_sched_rec_t [EngineCount-1:0] cons_tree_sched_rd_data;
-  gal_sched_rec_t [EngineCount-1:0][1:0] cons_tree_sched_first;
-  gal_hyp_ctx_t [EngineCount-1:0][1:0] cons_eng_ctx;
-  logic [EngineCount-1:0][1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi;
+  gal_sched_rec_t [EngineCount-1:0][PairsPerEngine-1:0] cons_tree_sched_first;
+  gal_hyp_ctx_t [EngineCount-1:0][PairsPerEngine-1:0] cons_eng_ctx;
+  logic [EngineCount-1:0][PairsPerEngine-1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi;
 
   // list engines
   logic [EngineCount-1:0] srch_tree_start_valid;

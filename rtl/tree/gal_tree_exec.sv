@@ -1,50 +1,50 @@
 module gal_tree_exec
   import gal_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                srch_tree_start_valid,
-    output logic                                tree_srch_start_ready,
-    input  gal_engine_start_t                   srch_tree_start,
-    input  logic                                srch_eng_abort,
-    input  gal_hyp_ctx_t      [            1:0] cons_eng_ctx,
-    output logic                                tree_cons_sched_rd_en,
-    output logic                                tree_cons_sched_rd_buffer,
-    output logic              [ SchedAddrW-1:0] tree_cons_sched_rd_addr,
-    input  gal_sched_rec_t                      cons_tree_sched_rd_data,
-    input  gal_sched_rec_t    [            1:0] cons_tree_sched_first,
-    output logic                                tree_rrec_root_rd_en,
-    output logic                                tree_rrec_root_rd_buffer,
-    output logic              [   RootRowW-1:0] tree_rrec_root_rd_row_a,
-    output logic              [   RootRowW-1:0] tree_rrec_root_rd_row_b,
-    input  logic                                sort_eng_surv_valid,
-    input  logic                                sort_eng_surv_node_last,
-    input  logic                                crc_tree_room,
-    input  logic                                crc_tree_stop,
-    output logic                                tree_crc_start_valid,
-    output gal_engine_start_t                   tree_crc_start,
-    output logic                                tree_crc_end_valid,
-    output logic                                tree_crc_end_aborted,
-    output logic                                exec_fg_op_valid,
-    output gal_fg_op_t                          exec_fg_op,
-    output logic              [      LogNW-1:0] exec_fg_parent_level,
-    output logic              [    LlrRowW-1:0] exec_fg_rd_row_a,
-    output logic              [    LlrRowW-1:0] exec_fg_rd_row_b,
-    input  logic                                fg_busy,
-    output logic                                exec_ptr_claim_valid,
-    output logic              [      LogNW-1:0] exec_ptr_claim_low,
-    output logic              [      LogNW-1:0] exec_ptr_claim_high,
-    output logic              [      LogNW-1:0] exec_psum_merge_level,
-    output logic              [      LogNW-1:0] exec_psum_merge_top,
-    output logic                                tree_node_start,
-    output gal_node_cmd_t                       tree_node_cmd,
-    output logic                                tree_node_go,
-    output logic                                tree_node_flush,
-    input  logic                                node_tree_busy,
-    input  logic                                node_tree_bits_valid,
-    output logic              [CycleCountW-1:0] exec_cycle_count,
-    output logic              [ StepCountW-1:0] exec_step_count,
-    output logic                                exec_decode_done
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   srch_tree_start_valid,
+    output logic                                   tree_srch_start_ready,
+    input  gal_engine_start_t                      srch_tree_start,
+    input  logic                                   srch_eng_abort,
+    input  gal_hyp_ctx_t      [PairsPerEngine-1:0] cons_eng_ctx,
+    output logic                                   tree_cons_sched_rd_en,
+    output logic              [   EnginePairW-1:0] tree_cons_sched_rd_buffer,
+    output logic              [    SchedAddrW-1:0] tree_cons_sched_rd_addr,
+    input  gal_sched_rec_t                         cons_tree_sched_rd_data,
+    input  gal_sched_rec_t    [PairsPerEngine-1:0] cons_tree_sched_first,
+    output logic                                   tree_rrec_root_rd_en,
+    output logic              [   EnginePairW-1:0] tree_rrec_root_rd_buffer,
+    output logic              [      RootRowW-1:0] tree_rrec_root_rd_row_a,
+    output logic              [      RootRowW-1:0] tree_rrec_root_rd_row_b,
+    input  logic                                   sort_eng_surv_valid,
+    input  logic                                   sort_eng_surv_node_last,
+    input  logic                                   crc_tree_room,
+    input  logic                                   crc_tree_stop,
+    output logic                                   tree_crc_start_valid,
+    output gal_engine_start_t                      tree_crc_start,
+    output logic                                   tree_crc_end_valid,
+    output logic                                   tree_crc_end_aborted,
+    output logic                                   exec_fg_op_valid,
+    output gal_fg_op_t                             exec_fg_op,
+    output logic              [         LogNW-1:0] exec_fg_parent_level,
+    output logic              [       LlrRowW-1:0] exec_fg_rd_row_a,
+    output logic              [       LlrRowW-1:0] exec_fg_rd_row_b,
+    input  logic                                   fg_busy,
+    output logic                                   exec_ptr_claim_valid,
+    output logic              [         LogNW-1:0] exec_ptr_claim_low,
+    output logic              [         LogNW-1:0] exec_ptr_claim_high,
+    output logic              [         LogNW-1:0] exec_psum_merge_level,
+    output logic              [         LogNW-1:0] exec_psum_merge_top,
+    output logic                                   tree_node_start,
+    output gal_node_cmd_t                          tree_node_cmd,
+    output logic                                   tree_node_go,
+    output logic                                   tree_node_flush,
+    input  logic                                   node_tree_busy,
+    input  logic                                   node_tree_bits_valid,
+    output logic              [   CycleCountW-1:0] exec_cycle_count,
+    output logic              [    StepCountW-1:0] exec_step_count,
+    output logic                                   exec_decode_done
 );
 
   localparam int unsigned BaseBitW = $clog2(DecLogNMax);
@@ -115,7 +115,7 @@ module gal_tree_exec
   endfunction
 
   exec_state_e state_q;
-  logic start_buffer_q;
+  logic [EnginePairW-1:0] start_buffer_q;
   logic [ListLogW-1:0] start_list_log2_q;
   logic [LogNW-1:0] n_log2_q;
   logic [SchedCountW-1:0] node_count_q;
@@ -146,7 +146,7 @@ module gal_tree_exec
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tree_cons_sched_rd_en <= 1'b0;
-      tree_cons_sched_rd_buffer <= 1'b0;
+      tree_cons_sched_rd_buffer <= '0;
       tree_cons_sched_rd_addr <= '0;
       rd_pending_q <= 1'b0;
       rd_index_q <= '0;
@@ -285,7 +285,7 @@ module gal_tree_exec
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= EXEC_IDLE;
-      start_buffer_q <= 1'b0;
+      start_buffer_q <= '0;
       start_list_log2_q <= '0;
       n_log2_q <= '0;
       node_count_q <= '0;
@@ -305,7 +305,7 @@ module gal_tree_exec
       exec_fg_rd_row_a <= '0;
       exec_fg_rd_row_b <= '0;
       tree_rrec_root_rd_en <= 1'b0;
-      tree_rrec_root_rd_buffer <= 1'b0;
+      tree_rrec_root_rd_buffer <= '0;
       tree_rrec_root_rd_row_a <= '0;
       tree_rrec_root_rd_row_b <= '0;
       root_ready_q <= 1'b0;
