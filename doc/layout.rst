@@ -102,6 +102,9 @@ into ``build/synth/<module>-<build>``.
      - ``EngineCount``
      - 2
 
+``EngineCount`` must be 1 or 2, and gal_pkg stops elaboration with an error
+naming ``GAL_ENGINE_COUNT`` at any other value.
+
 The layout builds keep ``FgWidth`` at most half of the decoder's N and
 ``NodeMax`` at most ``FgWidth``, as the full build does, and no other shape
 has been tested. ``DecLogNMax`` must not exceed ``EncLogNMax``, because

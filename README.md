@@ -384,9 +384,9 @@ and `dv/formal/known_failures.txt`.
   cover for a committed verdict withdrawn by a stop, for a younger verdict
   waiting behind an older one and then committed, or for verdicts of both
   list engines in one cycle.
-- The pair index ports between gal_cons, gal_engine, gal_crc and gal_top are
-  written as two bits and gal_cons splits a pair number into engine and
-  pair by bit position, which holds only for two pairs per list engine, and
-  `gal_pkg` does not check that `EngineCount` is 1 or 2.
+- The buffer index within a list engine is written as one bit in
+  gal_rrec's root read port, in gal_srch and in the checkers of both, and
+  gal_crc_chk and the gal_crc and gal_engine testbenches declare two buffers
+  per list engine. These hold only while `PairsPerEngine` is 2.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
