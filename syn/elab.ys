@@ -1,7 +1,7 @@
 hierarchy -check -top gal_top
 proc
 opt_clean
-tee -o build/elab/latches.txt select -list t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+select -list t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 flatten
 opt_clean
