@@ -16,12 +16,12 @@ module gal_rrec
     output logic          rrec_dma_llr_ready,
     input  gal_llr_beat_t dma_rrec_llr,
 
-    input  logic [EngineCount-1:0]                         tree_rrec_root_rd_en,
-    input  logic [EngineCount-1:0]                         tree_rrec_root_rd_buffer,
-    input  logic [EngineCount-1:0][RootRowW-1:0]           tree_rrec_root_rd_row_a,
-    input  logic [EngineCount-1:0][RootRowW-1:0]           tree_rrec_root_rd_row_b,
-    output logic [EngineCount-1:0][ FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_a,
-    output logic [EngineCount-1:0][ FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_b
+    input  logic [EngineCount-1:0]                            tree_rrec_root_rd_en,
+    input  logic [EngineCount-1:0][EnginePairW-1:0]           tree_rrec_root_rd_buffer,
+    input  logic [EngineCount-1:0][   RootRowW-1:0]           tree_rrec_root_rd_row_a,
+    input  logic [EngineCount-1:0][   RootRowW-1:0]           tree_rrec_root_rd_row_b,
+    output logic [EngineCount-1:0][    FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_a,
+    output logic [EngineCount-1:0][    FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_b
 );
 
   localparam int unsigned Lanes = GatherLanes;

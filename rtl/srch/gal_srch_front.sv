@@ -130,7 +130,11 @@ module gal_srch_front
     logic [EW-1:0]    e;
   } pair_code_t;
 
-  localparam int unsigned LoadW = 2;
+  localparam int unsigned LoadW = $clog2(PairsPerEngine + 1);
+
+  typedef logic [EnginePairW-1:0] buffer_t;
+  typedef buffer_t [PairsPerEngine-1:0] start_order_t;
+  typedef logic [LoadW-1:0] order_count_t;
 
   // pair issue stage
   logic                                  ready_full_q;
@@ -156,10 +160,10 @@ module gal_srch_front
   // assignment
   logic           [ EngineIdxW-1:0]      alloc_engine;
   logic           [   PairIdxW-1:0]      alloc_pair;
-  logic                                  alloc_within;
+  buffer_t                               alloc_within;
   logic                                  alloc_found;
   logic           [EngineCount-1:0]      engine_take;
-  logic           [EngineCount-1:0]      engine_within;
+  buffer_t        [EngineCount-1:0]      engine_within;
   logic           [EngineCount-1:0]      engine_reuse;
   logic                                  park_go_any;
 
@@ -176,20 +180,20 @@ module gal_srch_front
 
   // engines
   logic           [EngineCount-1:0]      held_valid_q;
-  logic           [EngineCount-1:0]      held_buffer_q;
+  buffer_t        [EngineCount-1:0]      held_buffer_q;
   gal_srch_hyp_t                         held_hyp_q          [EngineCount];
   logic           [EngineCount-1:0]      park_valid_q;
   gal_build_req_t                        park_build_q        [EngineCount];
   logic           [EngineCount-1:0]      park_go;
   logic           [EngineCount-1:0]      held_verdict;
   logic           [      LoadW-1:0]      active_q            [EngineCount];
-  logic           [EngineCount-1:0][1:0] order_q;
-  logic           [EngineCount-1:0][1:0] order_count_q;
-  logic           [EngineCount-1:0]      run_buffer_q;
+  start_order_t   [EngineCount-1:0]      order_q;
+  order_count_t   [EngineCount-1:0]      order_count_q;
+  buffer_t        [EngineCount-1:0]      run_buffer_q;
   logic           [EngineCount-1:0]      engine_busy_q;
   logic           [EngineCount-1:0]      engine_started_q;
   logic           [EngineCount-1:0]      engine_end;
-  logic           [EngineCount-1:0]      start_buffer;
+  buffer_t        [EngineCount-1:0]      start_buffer;
   logic           [EngineCount-1:0]      start_ready;
   logic           [EngineCount-1:0]      start_discard;
   logic           [EngineCount-1:0]      start_issue;
@@ -372,7 +376,7 @@ module gal_srch_front
     end
   end
 
-  function automatic logic [PairIdxW-1:0] pair_index(int unsigned engine, logic buffer);
+  function automatic logic [PairIdxW-1:0] pair_index(int unsigned engine, buffer_t buffer);
     return PairIdxW'(PairsPerEngine * engine + int'(buffer));
   endfunction
 
@@ -406,12 +410,12 @@ module gal_srch_front
   // build. a free pair can be taken beside a parked build.
   always_comb begin
     for (int e = 0; e < EngineCount; e++) begin
-      logic [1:0] free_pair;
-      logic [1:0] match_pair;
-      logic [1:0] reuse_pair;
+      logic [PairsPerEngine-1:0] free_pair;
+      logic [PairsPerEngine-1:0] match_pair;
+      logic [PairsPerEngine-1:0] reuse_pair;
       logic [PairIdxW-1:0] p;
       for (int b = 0; b < PairsPerEngine; b++) begin
-        p = pair_index(e, b[0]);
+        p = pair_index(e, EnginePairW'(b));
         free_pair[b] = !pair_busy_q[p];
         match_pair[b] = pair_match_q[p];
         reuse_pair[b] = pair_busy_q[p] && pair_ended_q[p] && !held_valid_q[e] && !park_valid_q[e];
@@ -702,7 +706,7 @@ module gal_srch_front
         if (push) begin
           order_q[e][int'(order_count_q[e])-int'(pop)] <= alloc_within;
         end
-        order_count_q[e] <= order_count_q[e] + 2'(push) - 2'(pop);
+        order_count_q[e] <= order_count_q[e] + LoadW'(push) - LoadW'(pop);
         // a hypothesis counts from its assignment to its end event, or to its drop
         active_q[e] <= active_q[e] + LoadW'(push) - LoadW'(engine_end[e]) -
             LoadW'(start_discard[e]);
