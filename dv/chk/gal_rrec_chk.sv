@@ -17,7 +17,7 @@ module gal_rrec_chk
     input gal_llr_beat_t dma_rrec_llr,
 
     input logic [EngineCount-1:0] tree_rrec_root_rd_en,
-    input logic [EngineCount-1:0] tree_rrec_root_rd_buffer,
+    input logic [EngineCount-1:0][EnginePairW-1:0] tree_rrec_root_rd_buffer,
 
     input gal_fill_req_t job_q,
 

@@ -82,20 +82,20 @@ module gal_srch_chk
     input gal_srch_hyp_t                    ready_hyp,
     input gal_code_rsp_t                    ready_rsp,
 
-    input logic           [   SrchPairs-1:0] pair_filled,
-    input logic           [   SrchPairs-1:0] pair_built,
-    input logic           [   SrchPairs-1:0] pair_running,
-    input logic           [   SrchPairs-1:0] pair_ended,
-    input logic           [ EngineCount-1:0] held_buffer,
-    input logic           [ EngineCount-1:0] park_valid,
-    input gal_build_req_t                    park_build    [EngineCount],
-    input logic           [ EngineCount-1:0] run_buffer,
-    input logic           [ EngineCount-1:0] engine_busy,
-    input logic           [ EngineCount-1:0] engine_started,
-    input gal_srch_hyp_t                     code_hyp,
-    input logic           [             2:0] gen_state,
-    input logic           [ SrchJobIdxW-1:0] job_issue,
-    input logic           [SrchJobSlots-1:0] job_issued
+    input logic           [   SrchPairs-1:0]                  pair_filled,
+    input logic           [   SrchPairs-1:0]                  pair_built,
+    input logic           [   SrchPairs-1:0]                  pair_running,
+    input logic           [   SrchPairs-1:0]                  pair_ended,
+    input logic           [ EngineCount-1:0][EnginePairW-1:0] held_buffer,
+    input logic           [ EngineCount-1:0]                  park_valid,
+    input gal_build_req_t                                     park_build    [EngineCount],
+    input logic           [ EngineCount-1:0][EnginePairW-1:0] run_buffer,
+    input logic           [ EngineCount-1:0]                  engine_busy,
+    input logic           [ EngineCount-1:0]                  engine_started,
+    input gal_srch_hyp_t                                      code_hyp,
+    input logic           [             2:0]                  gen_state,
+    input logic           [ SrchJobIdxW-1:0]                  job_issue,
+    input logic           [SrchJobSlots-1:0]                  job_issued
 );
 
   localparam int unsigned OrderDepth = SrchJobSlots + 2;
@@ -143,7 +143,7 @@ module gal_srch_chk
   logic                                gather_held_q;
   int                                  beats_owed_q;
 
-  function automatic int unsigned pair_of(int unsigned engine, logic buffer);
+  function automatic int unsigned pair_of(int unsigned engine, logic [EnginePairW-1:0] buffer);
     return PairsPerEngine * engine + int'(buffer);
   endfunction
 

@@ -15,8 +15,8 @@ module gal_crc_tb;
   gal_node_bits_t node_crc_bits;
   logic node_crc_rel_valid;
   gal_node_rel_t node_crc_rel;
-  gal_hyp_ctx_t [1:0] cons_eng_ctx;
-  logic [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi;
+  gal_hyp_ctx_t [PairsPerEngine-1:0] cons_eng_ctx;
+  logic [PairsPerEngine-1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi;
   logic srch_eng_abort;
   logic crc_tree_room;
   logic crc_tree_stop;
@@ -89,7 +89,7 @@ module gal_crc_tb;
   // verdict side, with random backpressure
 
   gal_verdict_t expect_q[$];
-  logic [1:0] buffer_busy;
+  logic [PairsPerEngine-1:0] buffer_busy;
 
   // clean runs also hold ready low for long stretches, so that two verdicts wait
   always @(negedge clk) begin
@@ -286,7 +286,7 @@ module gal_crc_tb;
         "start": begin
           @(negedge clk);
           tree_crc_start_valid = 1'b1;
-          tree_crc_start.buffer = 1'(cur_buffer);
+          tree_crc_start.buffer = EnginePairW'(cur_buffer);
           tree_crc_start.tag = HypTagW'(cons_eng_ctx[cur_buffer].tag);
           tree_crc_start.list_log2 = cons_eng_ctx[cur_buffer].list_log2;
           pulse_clear();
@@ -416,7 +416,7 @@ module gal_crc_tb;
         "verdict": begin
           want = '0;
           code = $fscanf(fd, "%d %d %d %d %d %d", buffer, tag, value, valid, fail, all_flagged);
-          want.buffer = 1'(buffer);
+          want.buffer = EnginePairW'(buffer);
           want.tag = HypTagW'(tag);
           want.hit = 1'(value);
           want.aborted = 1'(valid);

@@ -75,14 +75,14 @@ module gal_engine_tb
   logic tree_srch_start_ready;
   gal_engine_start_t srch_tree_start;
   logic srch_eng_abort;
-  gal_hyp_ctx_t [1:0] cons_eng_ctx;
-  logic [1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi;
+  gal_hyp_ctx_t [PairsPerEngine-1:0] cons_eng_ctx;
+  logic [PairsPerEngine-1:0][DciKMax-1:0][DciKW-1:0] cons_crc_pi;
   logic tree_cons_sched_rd_en;
-  logic tree_cons_sched_rd_buffer;
+  logic [EnginePairW-1:0] tree_cons_sched_rd_buffer;
   logic [SchedAddrW-1:0] tree_cons_sched_rd_addr;
   gal_sched_rec_t cons_tree_sched_rd_data;
   logic tree_rrec_root_rd_en;
-  logic tree_rrec_root_rd_buffer;
+  logic [EnginePairW-1:0] tree_rrec_root_rd_buffer;
   logic [RootRowW-1:0] tree_rrec_root_rd_row_a;
   logic [RootRowW-1:0] tree_rrec_root_rd_row_b;
   logic [FgWidth-1:0][LlrW-1:0] rrec_tree_root_rd_data_a;
@@ -148,11 +148,11 @@ module gal_engine_tb
 
   // gal_cons stand-in: schedule buffers and context
 
-  gal_sched_rec_t sched_mem[2][SchedDepth];
-  gal_sched_rec_t [1:0] cons_tree_sched_first;
+  gal_sched_rec_t sched_mem[PairsPerEngine][SchedDepth];
+  gal_sched_rec_t [PairsPerEngine-1:0] cons_tree_sched_first;
 
   always_comb begin
-    for (int b = 0; b < 2; b++) cons_tree_sched_first[b] = sched_mem[b][0];
+    for (int b = 0; b < PairsPerEngine; b++) cons_tree_sched_first[b] = sched_mem[b][0];
   end
 
   always_ff @(posedge clk) begin
@@ -163,7 +163,7 @@ module gal_engine_tb
 
   // gal_rrec stand-in: root LLR buffers, rows of 64
 
-  logic [LlrW-1:0] root_mem[2][DecNMax];
+  logic [LlrW-1:0] root_mem[PairsPerEngine][DecNMax];
 
   always_ff @(posedge clk) begin
     if (tree_rrec_root_rd_en) begin
@@ -662,7 +662,7 @@ module gal_engine_tb
   result_t result_q[$];
   int abandoned_count = 0;
   int flagged_count = 0;
-  bit [1:0] buffer_busy = '0;
+  bit [PairsPerEngine-1:0] buffer_busy = '0;
   int last_cycles;
   int last_steps;
   longint start_log[$];
@@ -747,7 +747,7 @@ module gal_engine_tb
       cases_skipped++;
       return;
     end
-    buffer = cases_run % 2;
+    buffer = cases_run % PairsPerEngine;
     cases_run++;
 
     for (int i = 0; i < 8192; i++) model_llr[i] = (i < job.e) ? job.llr[i] : 8'd0;
@@ -792,7 +792,7 @@ module gal_engine_tb
     // a fresh cycle, so this valid never meets the previous start's release in one time step
     @(posedge clk);
     srch_tree_start_valid <= 1'b1;
-    srch_tree_start.buffer <= buffer[0];
+    srch_tree_start.buffer <= EnginePairW'(buffer);
     srch_tree_start.tag <= HypTagW'(want.tag);
     srch_tree_start.list_log2 <= ListLogW'($clog2(job.list_size));
     do @(posedge clk); while (!tree_srch_start_ready);
@@ -849,7 +849,7 @@ module gal_engine_tb
     last_cycles = int'(first_valid_cycle - want.start_cycle);
     last_verdict_cycle = first_valid_cycle;
     last_steps = steps;
-    if (verdict.buffer != want.buffer[0] || verdict.tag != HypTagW'(want.tag)) begin
+    if (verdict.buffer != EnginePairW'(want.buffer) || verdict.tag != HypTagW'(want.tag)) begin
       fail("verdict buffer or tag differs from the start");
     end
     // an abort raised after the decode's end, or not yet raised, leaves an ordinary verdict

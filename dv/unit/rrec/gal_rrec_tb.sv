@@ -53,7 +53,7 @@ module gal_rrec_tb;
   logic llr_ready;
   gal_llr_beat_t llr_beat = '0;
   logic [EngineCount-1:0] rd_en = '0;
-  logic [EngineCount-1:0] rd_buffer = '0;
+  logic [EngineCount-1:0][EnginePairW-1:0] rd_buffer = '0;
   logic [EngineCount-1:0][RootRowW-1:0] rd_row_a = '0;
   logic [EngineCount-1:0][RootRowW-1:0] rd_row_b = '0;
   logic [EngineCount-1:0][FgWidth-1:0][LlrW-1:0] rd_data_a;
@@ -168,8 +168,8 @@ module gal_rrec_tb;
   // Drive one engine's read port on the falling edge with blocking writes. Nonblocking writes
   // to one engine's bits of the shared port vectors from two processes in the same time step
   // were dropped by Verilator, so they are not used here.
-  task automatic drive_read(input int engine, input bit enable, input bit buffer, input int row_a,
-                            input int row_b);
+  task automatic drive_read(input int engine, input bit enable, input bit [EnginePairW-1:0] buffer,
+                            input int row_a, input int row_b);
     @(negedge clk);
     rd_en[engine] = enable;
     rd_buffer[engine] = buffer;
@@ -182,10 +182,10 @@ module gal_rrec_tb;
                            output logic [FgWidth-1:0][LlrW-1:0] data_a,
                            output logic [FgWidth-1:0][LlrW-1:0] data_b);
     int engine = pair / PairsPerEngine;
-    bit buffer = 1'(pair % PairsPerEngine);
+    bit [EnginePairW-1:0] buffer = EnginePairW'(pair % PairsPerEngine);
     drive_read(engine, 1'b1, buffer, row_a, row_b);
     @(posedge clk);
-    drive_read(engine, 1'b0, !buffer, $urandom(), $urandom());
+    drive_read(engine, 1'b0, EnginePairW'((pair + 1) % PairsPerEngine), $urandom(), $urandom());
     @(posedge clk);
     data_a = rd_data_a[engine];
     data_b = rd_data_b[engine];
@@ -394,7 +394,7 @@ module gal_rrec_tb;
         row_a = $urandom_range(Rows - 1);
         row_b = $urandom_range(Rows - 1);
         rd_en[engine] = 1'b1;
-        rd_buffer[engine] = 1'(pair % PairsPerEngine);
+        rd_buffer[engine] = EnginePairW'(pair % PairsPerEngine);
         rd_row_a[engine] = RootRowW'(row_a);
         rd_row_b[engine] = RootRowW'(row_b);
       end else begin

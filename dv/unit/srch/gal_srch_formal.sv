@@ -105,7 +105,8 @@ module gal_srch_formal
   assign start_take    = srch_tree_start_valid & tree_srch_start_ready;
   assign verdict_take  = crc_srch_verdict_valid & srch_crc_verdict_ready;
 
-  function automatic logic [PairIdxW-1:0] pair_index(int unsigned engine, logic buffer);
+  function automatic logic [PairIdxW-1:0] pair_index(int unsigned engine,
+                                                     logic [EnginePairW-1:0] buffer);
     return PairIdxW'(PairsPerEngine * engine + int'(buffer));
   endfunction
 
