@@ -384,9 +384,10 @@ and `dv/formal/known_failures.txt`.
   cover for a committed verdict withdrawn by a stop, for a younger verdict
   waiting behind an older one and then committed, or for verdicts of both
   list engines in one cycle.
-- The buffer index within a list engine is written as one bit in
-  gal_rrec's root read port, in gal_srch and in the checkers of both, and
-  gal_crc_chk and the gal_crc and gal_engine testbenches declare two buffers
-  per list engine. These hold only while `PairsPerEngine` is 2.
+- The pair choice of gal_srch_front, the start order that it keeps for each
+  list engine and the pair choice that gal_srch_chk recomputes take their
+  widths from `gal_pkg` but are written for two pairs per list engine. The
+  case generator of the gal_crc unit test puts each decode into buffer
+  `tag & 1`. These hold only while `PairsPerEngine` is 2.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
