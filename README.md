@@ -387,9 +387,10 @@ and `dv/formal/known_failures.txt`.
   number and of verdicts of both list engines in one cycle are unreachable
   with one list engine and are required only at two, and the covers are
   counted only in a build with user coverage (`COV=1`).
-- The pair index ports between gal_cons, gal_engine, gal_crc and gal_top are
-  written as two bits and gal_cons splits a pair number into engine and
-  pair by bit position, which holds only for two pairs per list engine, and
-  `gal_pkg` does not check that `EngineCount` is 1 or 2.
+- The pair choice of gal_srch_front, the start order that it keeps for each
+  list engine and the pair choice that gal_srch_chk recomputes take their
+  widths from `gal_pkg` but are written for two pairs per list engine. The
+  case generator of the gal_crc unit test puts each decode into buffer
+  `tag & 1`. These hold only while `PairsPerEngine` is 2.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
