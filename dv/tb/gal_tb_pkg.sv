@@ -205,6 +205,51 @@ package gal_tb_pkg;
   engine_event_t engine_events[$];
   int engine_probes;
 
+  // causes of the cycles of one decode, from its start to the cycle its engine can take the
+  // next start
+  typedef enum int {
+    SplitStep,
+    SplitDescent,
+    SplitSched,
+    SplitQueue,
+    SplitVerdict,
+    SplitStopTest,
+    SplitStop,
+    SplitLast,
+    SplitOther
+  } split_cause_e;
+
+  localparam int SplitCauses = 9;
+  function automatic string split_name(int cause);
+    case (cause)
+      SplitStep: return "list steps";
+      SplitDescent: return "descent";
+      SplitSched: return "schedule read";
+      SplitQueue: return "report queue";
+      SplitVerdict: return "verdict hand-off";
+      SplitStopTest: return "stop test";
+      SplitStop: return "stop to ready";
+      SplitLast: return "last node to ready";
+      default: return "other";
+    endcase
+  endfunction
+
+  typedef struct {
+    int engine;
+    int tag;
+    longint unsigned start_cycle;
+    longint unsigned ready_cycle;
+    bit stopped;
+    int cycles[SplitCauses];
+  } engine_split_t;
+
+  // one entry per decode that reached its ready cycle, keyed by start cycle and engine
+  engine_split_t engine_splits[longint unsigned];
+
+  function automatic longint unsigned split_key(longint unsigned start_cycle, int engine);
+    return start_cycle * 64 + longint'(engine);
+  endfunction
+
   function automatic void fail(string msg);
     error_count++;
     $display("[%0d] ERROR %s", cycle, msg);

@@ -237,6 +237,14 @@
     longint unsigned engine_sched_wait[EngineCount];
     longint unsigned engine_sched_wait_first[EngineCount];
     int engine_sched_waits[EngineCount];
+    real engine_split_sum[EngineCount][SplitCauses];
+    int engine_split_hyps[EngineCount];
+    int split_missing;
+    int split_mismatch;
+    int engine_drawn[EngineCount];
+    int engine_flagged[EngineCount];
+    int engine_abandoned[EngineCount];
+    real engine_decided_sum[EngineCount];
   } time_sum_t;
 
   function automatic longint unsigned clamp_span(longint signed lo, longint signed hi,
@@ -322,9 +330,24 @@
         sum.ready_missing++;
       end else begin
         longint unsigned busy = srch_hyps[h].ready_cycle - srch_hyps[h].start_cycle;
+        longint unsigned key = split_key(srch_hyps[h].start_cycle, e);
         sum.engine_hyps[e]++;
         sum.engine_busy_sum[e] += real'(busy);
         if (busy > sum.engine_busy_max[e]) sum.engine_busy_max[e] = busy;
+
+        // the probe's split must account for every busy cycle
+        if (!engine_splits.exists(key)) begin
+          sum.split_missing++;
+        end else begin
+          engine_split_t split = engine_splits[key];
+          longint unsigned total = 0;
+          foreach (split.cycles[c]) total += longint'(split.cycles[c]);
+          if (total != busy || split.ready_cycle != srch_hyps[h].ready_cycle) begin
+            sum.split_mismatch++;
+          end
+          foreach (split.cycles[c]) sum.engine_split_sum[e][c] += real'(split.cycles[c]);
+          sum.engine_split_hyps[e]++;
+        end
       end
     end
   endfunction
@@ -340,24 +363,73 @@
   endfunction
 
   // one line a hypothesis under +SEARCH_TIME_TRACE, to compare runs and builds
-  function automatic void trace_hyps(string who, region_t region, cand_t cands[$], int first);
+  function automatic void trace_hyps(string who, region_t region, cand_t cands[$], int first,
+                                     hyp_expect_t expected[$]);
     int order[$];
+    string split_line;
+    longint unsigned key;
+    engine_split_t split;
     if (!$test$plusargs("SEARCH_TIME_TRACE")) return;
     job_order(first, order);
     foreach (cands[c]) begin
       srch_hyp_t hyp;
       if (c >= order.size()) break;
       hyp = srch_hyps[order[c]];
-      note($sformatf("trace %s cand %0d cce %0d llr %08h engine %0d start %0d filled %0d built %0d end %0d ready %0d verdict %0d hit %0d metric %0d",
+      split_line = "";
+      key = split_key(hyp.start_cycle, hyp.engine);
+      if (engine_splits.exists(key)) begin
+        split = engine_splits[key];
+        foreach (split.cycles[k]) split_line = {split_line, $sformatf(" %0d", split.cycles[k])};
+      end
+      note($sformatf("trace %s cand %0d cce %0d llr %08h engine %0d start %0d filled %0d built %0d end %0d ready %0d verdict %0d hit %0d metric %0d model end %0d decided %0d split%s",
                      who, c, cands[c].start, cand_hash(region, cands[c]), hyp.engine,
                      hyp.start_cycle, hyp.filled_cycle, hyp.built_cycle, hyp.end_cycle,
-                     hyp.ready_cycle, hyp.verdict_cycle, hyp.verdict.hit, hyp.verdict.abs_metric));
+                     hyp.ready_cycle, hyp.verdict_cycle, hyp.verdict.hit, hyp.verdict.abs_metric,
+                     (c < expected.size()) ? expected[c].early_end : -1,
+                     (c < expected.size()) ? expected[c].decided : -1, split_line));
     end
+  endfunction
+
+  // which hypotheses each engine drew, by the model's early end and decided positions
+  function automatic void job_draw(int first, hyp_expect_t expected[$], ref time_sum_t sum);
+    int order[$];
+    job_order(first, order);
+    foreach (expected[c]) begin
+      int e;
+      if (c >= order.size()) break;
+      e = srch_hyps[order[c]].engine;
+      sum.engine_drawn[e]++;
+      if (expected[c].early_end == 1) sum.engine_flagged[e]++;
+      if (expected[c].early_end == 2) sum.engine_abandoned[e]++;
+      if (expected[c].n != 0) begin
+        sum.engine_decided_sum[e] += real'(expected[c].decided) / real'(expected[c].n);
+      end
+    end
+  endfunction
+
+  function automatic string split_text(time_sum_t sum, int engine);
+    string text = "";
+    int hyps = sum.engine_split_hyps[engine];
+    real total = 0.0;
+    for (int c = 0; c < SplitCauses; c++) begin
+      real mean = (hyps != 0) ? sum.engine_split_sum[engine][c] / real'(hyps) : 0.0;
+      total += mean;
+      text = {text, $sformatf("%s %0.1f, ", split_name(c), mean)};
+    end
+    return {text, $sformatf("total %0.1f over %0d decodes", total, hyps)};
+  endfunction
+
+  function automatic string draw_text(time_sum_t sum, int engine);
+    int drawn = sum.engine_drawn[engine];
+    return $sformatf("%0d hypotheses, %0d ended by flags and %0d abandoned in the model, mean %0.1f%% of positions decided",
+                     drawn, sum.engine_flagged[engine], sum.engine_abandoned[engine],
+                     (drawn != 0) ? 100.0 * sum.engine_decided_sum[engine] / real'(drawn) : 0.0);
   endfunction
 
   // one level: jobs of disjoint candidates, all noise or all dci
   task automatic search_time_jobs(input int agg_level, input int hyps, input bit dci,
-                                  input dec_case_t planted[$], output time_sum_t sum);
+                                  input int reseed, input dec_case_t planted[$],
+                                  output time_sum_t sum);
     int per_job = (CceMax / agg_level < CandListMax) ? CceMax / agg_level : CandListMax;
     logic [RntiMax-1:0][RntiW-1:0] rnti = '0;
     srch_param_t param;
@@ -369,13 +441,18 @@
       int count = (hyps - done < per_job) ? hyps - done : per_job;
       string who = $sformatf("%s job at al %0d, hypotheses %0d to %0d", dci ? "dci" : "noise",
                              agg_level, done, done + count - 1);
-      region_t region = region_noise(count * agg_level);
+      region_t region;
       cand_t cands[$];
       int picks[$];
       hyp_expect_t expected[$];
       job_t job;
       int first = srch_hyps.size();
       int at;
+
+      // Each job draws its blocks from its own seed, so that a shorter run draws the first jobs
+      // of a longer one and every build draws the same blocks, whatever the timing.
+      void'($urandom(reseed + 1000 * (2 * agg_level + int'(dci)) + done / per_job));
+      region = region_noise(count * agg_level);
       for (int c = 0; c < count; c++) cands.push_back(cand_t'{c * agg_level, agg_level});
       if (dci) begin
         for (int c = 0; c < count; c++) begin
@@ -407,7 +484,7 @@
       expect_equal({who, ": reference hits"}, srch_hits[job.case_index].size(), dci ? count : 0);
       host_drain(longint'(count) * 20_000 + 100_000);
       check_verdicts(who, first, expected);
-      trace_hyps(who, region, cands, first);
+      trace_hyps(who, region, cands, first, expected);
       at = cpl_find(job.tag);
       if (at < 0 || srch_hyps.size() - first != count) continue;
       expect_equal({who, ": completion status"}, cpl_seen[at].status, STATUS_OK);
@@ -419,6 +496,7 @@
         sum.hits += srch_hyps[h].verdict.hit;
       end
       job_periods(first, count, sum);
+      job_draw(first, expected, sum);
       sum.record_sum += real'(cpl_seen[at].cycles);
       sum.hyps += count;
       sum.jobs++;
@@ -444,9 +522,11 @@
   // noise-only hypotheses against dci hypotheses of the same code, both in search jobs
   task automatic test_search_noise_time();
     int levels[3] = '{4, 8, 16};
-    int hyps = 16;
+    int hyps = 160;
+    int reseed = 1;
     dec_case_t planted[$];
     void'($value$plusargs("SEARCH_NOISE_HYPS=%d", hyps));
+    void'($value$plusargs("SEARCH_NOISE_RESEED=%d", reseed));
     watchdog_raise(longint'(hyps) * 3 * 2 * 4000 + 1_000_000);
     search_start(1'b0);
     void'(load_decode_cases("search_noise.txt"));
@@ -466,8 +546,8 @@
         fail($sformatf("search_noise.txt has no one-rnti case with a=40 e=%0d", e));
         continue;
       end
-      search_time_jobs(levels[k], hyps, 1'b0, planted, noise);
-      search_time_jobs(levels[k], hyps, 1'b1, planted, full);
+      search_time_jobs(levels[k], hyps, 1'b0, reseed, planted, noise);
+      search_time_jobs(levels[k], hyps, 1'b1, reseed, planted, full);
       expect_equal($sformatf("noise hypotheses at al %0d that give a hit", levels[k]),
                    noise.hits, 0);
       expect_equal($sformatf("dci hypotheses at al %0d that give a hit", levels[k]), full.hits,
@@ -500,9 +580,10 @@
                                levels[k]), noise.handoffs_missing + full.handoffs_missing, 0);
         expect_equal($sformatf("al %0d: decodes whose engine was never seen ready after their end",
                                levels[k]), noise.ready_missing + full.ready_missing, 0);
-        // a job's first hypothesis has no decode ahead of it to hide its build behind
-        expect_equal($sformatf("al %0d: cycles the engine waits for a schedule behind a decode",
-                               levels[k]), noise.sched_wait - noise.sched_wait_first, 64'(0));
+        expect_equal($sformatf("al %0d: decodes without a cycle split or whose split misses busy cycles",
+                               levels[k]),
+                     noise.split_missing + noise.split_mismatch + full.split_missing +
+                     full.split_mismatch, 0);
         note($sformatf("  model: %0d of %0d noise hypotheses ended by flags, %0d abandoned, mean %0.1f%% of positions decided",
                        noise.flagged, noise.hyps, noise.abandoned,
                        100.0 * noise.decided_sum / real'(noise.hyps)));
@@ -527,6 +608,19 @@
           note($sformatf("  engine %0d waits for a schedule: noise %0d cycles over %0d hypotheses, %0d of them before its first hypothesis of a job, dci %0d cycles",
                          engine, noise.engine_sched_wait[engine], noise.engine_sched_waits[engine],
                          noise.engine_sched_wait_first[engine], full.engine_sched_wait[engine]));
+          note($sformatf("  engine %0d split of a noise decode: %s", engine,
+                         split_text(noise, engine)));
+          note($sformatf("  engine %0d split of a full decode: %s", engine,
+                         split_text(full, engine)));
+          note($sformatf("  engine %0d drew noise: %s", engine, draw_text(noise, engine)));
+
+          // a job's first hypothesis on an engine has no decode ahead of it to hide its build
+          // behind, so only the later ones count
+          expect_equal($sformatf("al %0d engine %0d: cycles the engine waits for a schedule behind a decode",
+                                 levels[k], engine),
+                       noise.engine_sched_wait[engine] - noise.engine_sched_wait_first[engine] +
+                       full.engine_sched_wait[engine] - full.engine_sched_wait_first[engine],
+                       64'(0));
           expect_true($sformatf("al %0d engine %0d: noise and dci hypotheses decoded", levels[k],
                                 engine),
                       noise.engine_hyps[engine] != 0 && full_busy_hyps != 0);

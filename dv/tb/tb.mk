@@ -229,8 +229,8 @@ $(TB_CASES)/search_twin.txt: dv/py/gal_cases.py dv/py/nr_polar.py
 	  --pairs 40 57 57 40 41 100 100 41
 
 # the longest runs start first, so that none of them is left to run alone at the end
-TB_TESTS_LONG := engine2_stop_random noise_time decode_full_clean decode_class_cover \
-	decode_full_ties search_random decode_awgn decode_clean search_bench
+TB_TESTS_LONG := engine2_stop_random search_noise_time noise_time decode_full_clean \
+	decode_class_cover decode_full_ties search_random decode_awgn decode_clean search_bench
 
 # every test prints its own TEST line; a run that ends without one is a failure.
 # the tests run side by side and are reported in list order
