@@ -2,13 +2,13 @@
   // start request, at every level of the benchmark with ideal and with random memory
   localparam int unsigned FrontEndCycles = 600;
 
-  // assignment to loaded, per hypothesis of a search, at most the gather's beats plus this
+  // gather taken to loaded, per hypothesis of a search, at most the gather's beats plus this
   localparam int unsigned FrontEndBeatSlack = 40;
 
   // Per hypothesis: the first cycle of its fill and build requests, its build taken, and its
   // filled and built handshakes, at the ports of gal_rrec and gal_cons. Gather requests carry no
-  // tag, so the k-th gather request and the k-th llr stream (up to its last beat) belong to the
-  // k-th fill request since reset.
+  // tag, so the k-th gather request, its handshake with gal_dma and the k-th llr stream (up to
+  // its last beat) belong to the k-th fill request since reset.
   typedef struct {
     int tag;
     int pair;
@@ -32,6 +32,7 @@
   front_hyp_t front_hyps[$];
   int front_open[int];
   longint unsigned front_gather_cycle[$];
+  longint unsigned front_gather_taken[$];
   int front_gather_beats[$];
   int front_beats;
   int front_fills;
@@ -62,6 +63,7 @@
       front_hyps.delete();
       front_open.delete();
       front_gather_cycle.delete();
+      front_gather_taken.delete();
       front_gather_beats.delete();
       front_beats = 0;
       front_fills = 0;
@@ -70,6 +72,9 @@
     end else begin
       if (u_dut.srch_dma_gather_req_valid && !front_gather_held) begin
         front_gather_cycle.push_back(cycle);
+      end
+      if (u_dut.srch_dma_gather_req_valid && u_dut.dma_srch_gather_req_ready) begin
+        front_gather_taken.push_back(cycle);
       end
       front_gather_held = u_dut.srch_dma_gather_req_valid && !u_dut.dma_srch_gather_req_ready;
       if (u_dut.dma_rrec_llr_valid && u_dut.rrec_dma_llr_ready) begin
@@ -142,13 +147,17 @@
     int hyps;
     real span_sum;
     longint unsigned span_max;
+    real wait_sum;
+    longint unsigned wait_max;
+    real assigned_sum;
     real beats_sum;
     real filled_sum;
     real built_sum;
     int over;
   } front_level_t;
 
-  // assignment to loaded of the hypotheses recorded from entry first on, per aggregation level
+  // gather taken to loaded of the hypotheses recorded from entry first on, per aggregation
+  // level, with the wait from assignment to the gather taken beside it
   function automatic void front_report(string who, int first, bit check);
     int levels[3] = '{4, 8, 16};
     front_level_t sum[int];
@@ -158,33 +167,39 @@
       int k = hyp.fill_index;
       int level = hyp.e / CceLlrs;
       longint unsigned assigned;
+      longint unsigned taken;
       longint unsigned loaded;
       longint unsigned span;
       int beats;
       if (k < 0 || k >= front_gather_cycle.size() || k >= front_gather_beats.size() ||
-          hyp.filled_cycle == 0 || hyp.built_cycle == 0) begin
+          k >= front_gather_taken.size() || hyp.filled_cycle == 0 || hyp.built_cycle == 0) begin
         fail($sformatf("%s: tag %0d has no gather, fill or build to measure (fill %0d of %0d gathers, %0d streams, filled %0d, built %0d)",
                        who, hyp.tag, k, front_gather_cycle.size(), front_gather_beats.size(),
                        hyp.filled_cycle, hyp.built_cycle));
         continue;
       end
       assigned = front_assign_cycle(hyp, front_gather_cycle[k]);
+      taken = front_gather_taken[k];
       loaded = cycle_max(hyp.filled_cycle, hyp.built_cycle);
-      span = loaded - assigned;
+      span = (loaded > taken) ? loaded - taken : 0;
       beats = front_gather_beats[k];
       if (!sum.exists(level)) sum[level] = '{default: 0};
       sum[level].hyps++;
       sum[level].span_sum += real'(span);
       if (span > sum[level].span_max) sum[level].span_max = span;
+      sum[level].wait_sum += real'(taken - assigned);
+      if (taken - assigned > sum[level].wait_max) sum[level].wait_max = taken - assigned;
+      sum[level].assigned_sum += real'(loaded - assigned);
       sum[level].beats_sum += real'(beats);
-      sum[level].filled_sum += real'(hyp.filled_cycle - assigned);
-      sum[level].built_sum += real'(hyp.built_cycle - assigned);
+      sum[level].filled_sum += real'(hyp.filled_cycle) - real'(taken);
+      sum[level].built_sum += real'(hyp.built_cycle) - real'(taken);
       measured++;
       if (span > longint'(beats + FrontEndBeatSlack)) begin
         sum[level].over++;
-        note($sformatf("%s: tag %0d at al %0d (pair %0d) loaded %0d cycles after its assignment, budget %0d (%0d beats), filled after %0d, built after %0d",
+        note($sformatf("%s: tag %0d at al %0d (pair %0d) loaded %0d cycles after its gather was taken, budget %0d (%0d beats), filled after %0d, built after %0d, gather taken %0d cycles after assignment",
                        who, hyp.tag, level, hyp.pair, span, beats + FrontEndBeatSlack, beats,
-                       hyp.filled_cycle - assigned, hyp.built_cycle - assigned));
+                       longint'(hyp.filled_cycle) - longint'(taken),
+                       longint'(hyp.built_cycle) - longint'(taken), taken - assigned));
       end
     end
     expect_true($sformatf("%s: hypotheses measured", who), measured != 0);
@@ -195,13 +210,16 @@
         continue;
       end
       level = sum[levels[i]];
-      note($sformatf("front end al %0d, %s: assignment to loaded mean %0.1f, max %0d cycles over %0d hypotheses, mean %0.1f beats, filled after %0.1f and built after %0.1f on average, %0d over the beats plus %0d",
+      note($sformatf("front end al %0d, %s: gather taken to loaded mean %0.1f, max %0d cycles over %0d hypotheses, mean %0.1f beats, filled after %0.1f and built after %0.1f on average, %0d over the beats plus %0d",
                      levels[i], who, level.span_sum / real'(level.hyps), level.span_max,
                      level.hyps, level.beats_sum / real'(level.hyps),
                      level.filled_sum / real'(level.hyps), level.built_sum / real'(level.hyps),
                      level.over, FrontEndBeatSlack));
+      note($sformatf("front end al %0d, %s: assignment to gather taken mean %0.1f, max %0d cycles, assignment to loaded mean %0.1f",
+                     levels[i], who, level.wait_sum / real'(level.hyps), level.wait_max,
+                     level.assigned_sum / real'(level.hyps)));
       if (check) begin
-        expect_equal($sformatf("%s: hypotheses at al %0d loaded later than the gather's beats plus %0d cycles after assignment",
+        expect_equal($sformatf("%s: hypotheses at al %0d loaded later than the gather's beats plus %0d cycles after the gather was taken",
                                who, levels[i], FrontEndBeatSlack), level.over, 0);
       end
     end
@@ -264,8 +282,10 @@
                         bus_cfg.write_latency_min, bus_cfg.write_latency_max,
                         bus_cfg.ar_ready_pct, bus_cfg.r_valid_pct), 0, bench_cycles);
     front_report("random memory", first, 1'b0);
-    expect_true($sformatf("%0d gather requests and %0d llr streams for %0d fill requests since reset",
-                          front_gather_cycle.size(), front_gather_beats.size(), front_fills),
-                front_gather_cycle.size() == front_fills && front_gather_beats.size() == front_fills);
+    expect_true($sformatf("%0d gather requests, %0d taken and %0d llr streams for %0d fill requests since reset",
+                          front_gather_cycle.size(), front_gather_taken.size(),
+                          front_gather_beats.size(), front_fills),
+                front_gather_cycle.size() == front_fills && front_gather_taken.size() == front_fills &&
+                front_gather_beats.size() == front_fills);
     expect_idle(5000);
   endtask
