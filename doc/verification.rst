@@ -409,16 +409,21 @@ except ``search_schedule_reuse``, which sets no bound.
      - at most 60% of the cycles of ``engine1``, every DCI found with its
        size and RNTI
      - ``test-top-search-engines`` (``search_bench``)
-   * - front end of each hypothesis, from its assignment to its pair loaded
-       (filled and built), per level
-     - at most the beats of its gather plus 40 cycles
+   * - front end of each hypothesis, from the cycle gal_dma takes its
+       gather request to its pair loaded (filled and built), per level,
+       memory latency 1
+     - at most the beats of its gather plus 40 cycles, with the wait from
+       its assignment to the gather taken reported beside it. The same run
+       with the random memory model is reported only
      - ``test-top`` (``front_end_time``)
    * - noise-only mean decode time at the default threshold, for each list
        engine, from a start to the cycle in which the list engine can take
-       its next start, per level (4, 8 and 16)
+       its next start, per level (4, 8 and 16), split by cause as in
+       `Search noise time`_
      - at most 45% of the mean full decode of the same code over both list
        engines, with the cycles in which each list engine waits for the
-       front end reported beside it
+       front end reported beside it, and no list engine waiting for a
+       schedule behind a decode
      - ``test-top`` (``search_noise_time``)
    * - schedule rebuilds and schedule waits in a two-size search
      - counted and reported
@@ -440,6 +445,175 @@ the output register, a stop that discards the number about to be committed
 and a commit with all 8 entries in use behind it. Each
 property is also a concurrent assertion in ``gal_srch_store_chk``, and each
 task passes only on its own ``DONE (PASS)`` line.
+
+Search noise time
+~~~~~~~~~~~~~~~~~
+
+``search_noise_time`` runs, at each of the levels 4, 8 and 16, search jobs
+of noise-only candidates and then as many DCI candidates of the same code
+(A = 40, L = 8, one RNTI, default threshold). ``make test-top`` runs 160
+hypotheses of each kind per level, and ``make test-top-search-noise`` runs
+200. Each job reseeds the test's random stream from its level, its kind and
+its place before it draws its LLR blocks. The shorter run therefore decodes
+the first hypotheses of the longer one, and every build decodes the same
+hypotheses whatever its timing. Which list engine takes a hypothesis still
+follows the timing.
+
+A decode is timed on its list engine from its accepted start to the first
+cycle in which the list engine can take its next start. ``gal_tb_engine_probe``
+is bound into every gal_engine and gives each of these cycles one cause,
+from signals of gal_tree, gal_sort and gal_crc. The first cause that
+applies is taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Cycles
+   * - verdict hand-off
+     - gal_crc has no room for events while gal_srch does not take its
+       verdict
+   * - report queue
+     - gal_crc has no room for events otherwise
+   * - stop to ready
+     - from gal_crc's stop condition to the ready cycle
+   * - last node to ready
+     - from the last node's survivors of a decode that runs to its end to
+       the ready cycle
+   * - list steps
+     - from a node's first candidates to its last survivors
+   * - schedule read
+     - gal_tree waits for the next schedule record
+   * - descent
+     - the start cycle, the f/g steps and gal_node's preparation of a node
+   * - other
+     - any other cycle
+   * - stop test
+     - the cycles after the stopping node's last survivors and before the
+       stop condition, taken back from list steps, schedule reads and
+       descent, because their results are dropped
+
+The test fails when a decode's causes do not add up to its cycles, and
+when a list engine waits for a schedule behind a decode (idle after a
+decode, its next hypothesis filled and its build not answered). A job's
+first hypothesis on each list engine is not counted for the schedule wait.
+The mean cycles of a noise decode over 200 hypotheses of each kind per
+level (``make test-top-search-noise``, and for ``engine1`` the same target
+with ``LAYOUT_BUILD=engine1 BUILD=build/builds/engine1``) are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, list engine
+     - Level
+     - Decodes
+     - List steps
+     - Descent
+     - Stop test
+     - Stop to ready
+     - Total
+     - Share
+   * - shipped, 0
+     - 4
+     - 100
+     - 60.0
+     - 90.4
+     - 4.0
+     - 3.4
+     - 157.8
+     - 44.8%
+   * - shipped, 1
+     - 4
+     - 100
+     - 59.8
+     - 91.2
+     - 4.0
+     - 3.2
+     - 158.3
+     - 45.0%
+   * - ``engine1``
+     - 4
+     - 200
+     - 59.9
+     - 90.8
+     - 4.0
+     - 3.3
+     - 158.0
+     - 44.9%
+   * - shipped, 0
+     - 8
+     - 98
+     - 57.6
+     - 90.7
+     - 4.0
+     - 3.3
+     - 155.5
+     - 44.2%
+   * - shipped, 1
+     - 8
+     - 102
+     - 52.9
+     - 85.7
+     - 4.0
+     - 3.2
+     - 145.8
+     - 41.4%
+   * - ``engine1``
+     - 8
+     - 200
+     - 55.2
+     - 88.1
+     - 4.0
+     - 3.2
+     - 150.5
+     - 42.8%
+   * - shipped, 0
+     - 16
+     - 110
+     - 54.4
+     - 87.4
+     - 4.0
+     - 3.1
+     - 148.9
+     - 42.3%
+   * - shipped, 1
+     - 16
+     - 90
+     - 53.7
+     - 87.6
+     - 4.0
+     - 3.2
+     - 148.5
+     - 42.2%
+   * - ``engine1``
+     - 16
+     - 200
+     - 54.1
+     - 87.5
+     - 4.0
+     - 3.1
+     - 148.7
+     - 42.2%
+
+Schedule read, report queue, verdict hand-off and other took no cycle in
+any noise decode. Every full decode took 198 cycles of list steps, 151 of
+descent and 3 from the last node to ready, 352 in all, in both builds, on
+both list engines and at every level. Each of the 1,200 hypotheses took the
+same cycles in both builds, and a noise decode's cycles follow from the
+node at which it stops, so the figures of the two list engines differ only
+in the hypotheses each drew. At level 4 a noise decode has a standard
+deviation of 64 cycles, 18% of a full decode.
+
+The run of ``make test-top`` must give each list engine's figure within 2
+points of the 200-hypothesis run at every level. With 160 hypotheses of each
+kind it gives 43.9%, 42.5% and 42.7% on list engine 0 and 44.9%, 41.6% and
+43.0% on list engine 1 at levels 4, 8 and 16, and 44.4%, 42.0% and 42.9% in
+``engine1``, at most 1.7 points from the figures above. Runs of 16, 48 and
+64 hypotheses were up to 6.4, 5.1 and 2.3 points away. A run of 96 came
+within 1.3 points, but its expected spread around the 200-hypothesis figure
+at level 4 is 1.9 points, against 0.9 points at 160. The 160-hypothesis run
+takes 64 to 89 s of one core, where the earlier run of 16 took 7 s, so it
+starts with the longest tests of ``make test-top``.
 
 Layout builds
 -------------

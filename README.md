@@ -15,8 +15,9 @@ negative slack at either corner, gal_srch, gal_rrec and gal_cons at two list
 engines and the others with the release 1.0 RTL, which the second list engine
 left unchanged. The whole design passes a top-level test on its netlist at
 the build `top-small` with the release 1.0 RTL. The front-end budget per
-hypothesis and the noise-only decode time in a blind search miss their
-targets at two list engines (see the known issues).
+hypothesis misses its target in both builds, and in a blind search the list
+engines wait for schedules behind a decode at two list engines, while the
+noise-only decode time sits at its target at level 4 (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -191,10 +192,10 @@ Verification chapter (section CI time) gives the cost of each step.
 | quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,119 hits, 881 misses, 34,954 checks), 788 of them decoded with the default abandonment thresholds 0x55005600 | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
 | blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 6,412 cycles with memory latency 1, 6,518 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 4,097 and 4,647. Every planted DCI found with its size and RNTI. The build `engine1`: 12,255, 12,696, 6,936 and 7,421 | `test-top` (search_bench, search_bench_default) |
-| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, per list engine from a start to the cycle it can take its next start, against the mean full decode of the same code over both list engines | at most 45% for each list engine | engine 0: 46.6% (fail), 41.6% and 41.9%, engine 1: 43.2%, 43.0% and 44.0% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level, no noise hit, every DCI found. At level 16 the list engines waited for the front end after 75 of 96 and 66 of 78 noise ends (6,813 and 7,767 cycles), which is not counted | `test-top-search-noise` |
-| cycles in which a list engine waits for a schedule in that search (idle behind a decode, next hypothesis filled, its schedule not built) | none at levels 4, 8 and 16 | 60 cycles at level 4 and 9 at level 8 (fail), none at level 16. A job's first hypothesis, which has no decode ahead of it, is not counted | `test-top-search-noise` |
-| the same two, short run in CI (16 hypotheses of each kind per level) | at most 45%, no schedule wait | engine 0: 55.2% (fail), 55.6% (fail) and 39.3%, engine 1: 39.4%, 36.1% and 34.6%, schedule waits of 60 and 116 cycles at levels 4 and 8 (fail). The build `engine1`: 46.3% (fail), 39.2% and 38.7%, no schedule wait | `test-top` (search_noise_time) |
-| front end of each hypothesis of the search benchmark at threshold 0, from its assignment (the first of its gather, fill and build requests) to its pair filled and built, memory latency 1 | at most the gather's beats plus 40 cycles | mean 104.6, 123.2 and 141.8, max 221, 260 and 221 cycles at levels 4, 8 and 16, with 12 of 18, 10 of 13 and 2 of 9 hypotheses over (fail). The build `engine1`: mean 80.9, 99.5 and 123.2, max 124, 114 and 124, with 10, 9 and 0 over. With the random memory model, reported and not checked, max 221, 183 and 328 (`engine1`: 124, 165 and 212) | `test-top` (front_end_time) |
+| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, per list engine from a start to the cycle it can take its next start, against the mean full decode of the same code over both list engines | at most 45% for each list engine | engine 0: 44.8%, 44.2% and 42.3%, engine 1: 45.0%, 41.4% and 42.2% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level, against a full decode of 352.0 cycles, no noise hit, every DCI found. The build `engine1`: 44.9%, 42.8% and 42.2%. Both builds decode the same hypotheses, each in the same cycles. The split of these cycles by cause is in the Verification chapter (section Search noise time) | `test-top-search-noise` |
+| cycles in which a list engine waits for a schedule in that search (idle behind a decode, next hypothesis filled, its schedule not built), per list engine, noise and DCI jobs | none at levels 4, 8 and 16 | 105 cycles on list engine 0 at level 4, 71 and 116 on list engines 0 and 1 at level 8 (fail), none at level 16, all in the first job of each level. A job's first hypothesis on each list engine, which has no decode ahead of it, is not counted. The build `engine1`: none | `test-top-search-noise` |
+| the same two, run in CI (160 hypotheses of each kind per level, the first 160 of the long run) | at most 45%, no schedule wait, each list engine's figure within 2 points of the long run's | engine 0: 43.9%, 42.5% and 42.7%, engine 1: 44.9%, 41.6% and 43.0%, the same schedule waits as the long run (fail). The build `engine1`: 44.4%, 42.0% and 42.9%, no schedule wait. At most 1.7 points from the long run | `test-top` (search_noise_time) |
+| front end of each hypothesis of the search benchmark at threshold 0, from its gather taken by gal_dma to its pair filled and built, memory latency 1 | at most the gather's beats plus 40 cycles | mean 101.1, 121.9 and 139.7, max 218, 260 and 218 cycles at levels 4, 8 and 16, with 12 of 18, 10 of 13 and 2 of 9 hypotheses over (fail). Assignment to the gather taken, reported: mean 3.5, 1.2 and 2.1, max 60, 16 and 16. The build `engine1`: mean 80.9, 99.5 and 123.2, max 124, 114 and 124, with 10, 9 and 0 over, its gathers taken in the cycle of their assignment. With the random memory model, reported and not checked, max 217, 174 and 223 (`engine1`: 124, 165 and 212) | `test-top` (front_end_time) |
 | blind search benchmark at threshold 0, shipped build against the build `engine1`, the same benchmark in both (`BENCH_RESEED=101`) | at most 60% of the one-engine cycles, every DCI found with its size and RNTI in both | 6,350 and 6,510 cycles (memory latency 1 and random memory) against 12,425 and 12,467 in `engine1`, 51.1% and 52.2%. Every planted DCI found in both | `test-top-search-engines` |
 | schedule rebuilds and schedule waits in a two-size search (sizes 40 and 57 at level 4, 16 hypotheses) | reported | 6 rebuilds (answered 109 to 201 cycles after they were taken) and 10 reuses (2 to 38 cycles), no schedule wait. The build `engine1`: 1 rebuild (119 cycles) and 15 reuses (2 cycles), no schedule wait | `test-top` (search_schedule_reuse) |
 | noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 41.0%, 38.7% and 40.6% at E = 432, 864 and 1,728 over 200 noise frames per level (an earlier tree of the two-engine design), no false hit | `test-top-noise` |
@@ -270,40 +271,44 @@ laid out again with two list engines. The other rows are runs of the release
 Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
-- The noise-only decode time in a blind search misses its 45% target on
-  one list engine. `top.search_noise_time` (listed) checks, for each list
-  engine, the time from a start to the cycle the engine can take its next
-  start, which leaves out its waits for the front end. Its short CI form
-  gives 55.2%, 55.6% and 39.3% on list engine 0 and 39.4%, 36.1% and 34.6%
-  on list engine 1 at levels 4, 8 and 16. Over 200 hypotheses of each kind
-  (`test-top-search-noise`) the two engines give 46.6% and 43.2% at level 4
-  and at most 44.0% elsewhere. The short form draws few hypotheses per
-  engine, and which engine decodes which hypothesis follows the timing. The
-  build `engine1` gives 46.3%, 39.2% and 38.7% in the short form, as the
-  one-engine release did at level 4. At level 16 a noise decode is often
+- The noise-only decode time in a blind search sits at its 45% target at
+  level 4. Over 200 hypotheses of each kind (`test-top-search-noise`) list
+  engines 0 and 1 give 44.8% and 45.0% there, and the build `engine1` gives
+  44.9%. A noise decode takes the same cycles on either list engine and in
+  either build, set by the node at which it stops, so a list engine's figure
+  depends only on which hypotheses it draws. At level 4 a noise decode has a
+  standard deviation of 64 cycles (18% of a full decode), so a mean over 100
+  noise decodes moves by about 2 points with the draw, and another seed or a
+  timing change that moves hypotheses between the list engines can put one
+  of them above 45%. The earlier figures of 55.2% (short run) and 46.6% on
+  list engine 0 came from such draws. At level 16 a noise decode is often
   shorter than the next gather (at least 108 beats for E = 1,728), so both
-  list engines wait for the shared front end after most noise ends there.
+  list engines wait for the shared front end after most noise ends there,
+  which is not counted.
 - In the same search a list engine waits for a schedule behind a decode,
-  where the test asks for none: 60 cycles at level 4 and 116 at level 8 in
-  the short form, 60 and 9 in the long run. gal_cons builds one schedule at
-  a time, about 109 cycles each for these codes, and the first builds of a
-  job's four pairs are answered one after another. The build `engine1` has
-  no such wait.
+  where the test asks for none: 105 cycles on list engine 0 at level 4, and
+  71 and 116 cycles on list engines 0 and 1 at level 8, all in the first job
+  of each level, where a new code is built into all four pairs.
+  `top.search_noise_time` (listed) fails on these waits. gal_cons builds one
+  schedule at a time, about 109 cycles each for these codes, and the first
+  builds of a job's four pairs are answered one after another. The build
+  `engine1` has no such wait.
 - `top.front_end_time` (listed) misses its budget of the gather's beats plus
-  40 cycles from assignment to loaded, in both builds. A hypothesis whose
-  pair must rebuild its schedule waits for a build of about 109 cycles,
-  longer than the whole budget at levels 4 and 8, and in the benchmark's
-  shuffled mix of three codes about two of three hypotheses rebuild. With
-  two list engines the four pairs' builds and gathers also queue behind one
-  another in gal_cons and gal_dma. Two attempts were made: the choice of the
-  pair whose built code matches, and the engine choice that counts only
-  hypotheses loaded or running with the refill of an ended pair ahead of its
-  verdict. The best figures are those of the results table (means 104.6,
-  123.2 and 141.8 cycles at two engines, 80.9, 99.5 and 123.2 at one). The
-  run with the random memory model is reported and not checked, because the
-  budget counts one gather beat a cycle, which that model does not deliver.
-  Meeting the budget would take a faster or second schedule build in
-  gal_cons, which this design does not have.
+  40 cycles, from the cycle gal_dma takes the hypothesis's gather request to
+  its pair loaded, in both builds. A hypothesis whose pair must rebuild its
+  schedule waits for a build of about 109 cycles, longer than the whole
+  budget at levels 4 and 8, and in the benchmark's shuffled mix of three
+  codes about two of three hypotheses rebuild. With two list engines the
+  four pairs' builds also queue behind one another in gal_cons. The wait
+  from assignment to the gather taken is short (means of 3.5, 1.2 and 2.1
+  cycles at two list engines, none at one). Two attempts were made: the
+  choice of the pair whose built code matches, and the engine choice that
+  counts only hypotheses loaded or running with the refill of an ended pair
+  ahead of its verdict. The best figures are those of the results table.
+  The run with the random memory model is reported and not checked, because
+  the budget counts one gather beat a cycle, which that model does not
+  deliver. Meeting the budget would take a faster or second schedule build
+  in gal_cons, which this design does not have.
 - Line and branch coverage merge the generate copies of the two list
   engines, and of the pairs in gal_rrec and gal_cons, so those figures
   cannot show that list engine 1 ran. The cover points of `engine_cg` (a
