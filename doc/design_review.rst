@@ -52,11 +52,12 @@ has not been run.
        verdict at E = 432, 864 and 1,728 with the default threshold. The
        200 frames per level of ``make test-top-noise`` and the 24 of
        ``make test-top`` meet the target. ``make test-top-search-noise``
-       measures it in a blind search, where the front end is hidden, at
-       46.8%, 43.6% and 44.3% over 200 hypotheses per level, so level 4
-       misses it with test seed 1 and every level meets it with seeds 2 and 3.
-       Its short form in ``make test-top`` (search_noise_time) misses it at
-       levels 4 and 16 (a listed known issue).
+       measures it in a blind search for each list engine, without the waits
+       for the front end, at 44.8% and 45.0% at level 4 and at most 44.2%
+       elsewhere over 200 hypotheses per level. ``make test-top``
+       (search_noise_time) runs the first 160 of them, within 1.7 points of
+       those figures. A list engine's figure moves by about 2 points with the
+       hypotheses it draws, so level 4 sits at the target.
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform

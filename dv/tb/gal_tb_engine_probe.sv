@@ -26,7 +26,6 @@ module gal_tb_engine_probe
 );
 
   // gal_tree_exec's states
-  localparam logic [2:0] ExecIdle = 3'd0;
   localparam logic [2:0] ExecFetch = 3'd1;
   localparam logic [2:0] ExecDescend = 3'd2;
   localparam logic [2:0] ExecEval = 3'd3;
