@@ -1,9 +1,10 @@
 module gal_cons_rank
   import gal_pkg::*;
 #(
-    localparam int unsigned PosW   = EncLogNMax,
+    localparam int unsigned PosW = EncLogNMax,
     localparam int unsigned CountW = PosW + 2,
-    localparam int unsigned BeatW  = EncLogNMax - $clog2(EncMaskBeat)
+    localparam int unsigned BeatW = EncLogNMax - $clog2(EncMaskBeat),
+    localparam int unsigned InfoChunks = EncNMax / (1 << NodeLogMax)
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +23,9 @@ module gal_cons_rank
     output logic [      BeatW-1:0] beat_index,
     output logic                   beat_last,
     output logic [EncMaskBeat-1:0] beat_frozen,
-    output logic [EncMaskBeat-1:0] beat_pc
+    output logic [EncMaskBeat-1:0] beat_pc,
+
+    output logic [InfoChunks-1:0] info_chunks
 );
 
   localparam int unsigned WalkLanes = 16;
@@ -38,6 +41,7 @@ module gal_cons_rank
   localparam int unsigned GroupLanes = 4;
   localparam int unsigned Groups = WalkLanes / GroupLanes;
   localparam int unsigned GroupPrefixW = $clog2(GroupLanes + 1);
+  localparam int unsigned ChunkW = PosW - NodeLogMax;
 
   typedef enum logic [2:0] {
     RANK_IDLE,
@@ -148,6 +152,8 @@ module gal_cons_rank
   logic [WalkLanes-1:0] walk_info_hit_s6;
   logic [WalkLanes-1:0] walk_pc_hit_s6;
   logic [WalkLanes-1:0] walk_best_s6;
+  logic [WalkLanes-1:0] walk_info_s6;
+  logic [InfoChunks-1:0] info_chunks_q;
   weight_cand_t [Groups-1:0] walk_group_s7;
   weight_cand_t walk_row_best_s8;
 
@@ -455,6 +461,7 @@ module gal_cons_rank
         walk_info_hit_s6[l] <= walk_elig_s5[l] && (rem_info_q == prefix_signed[l]);
         walk_pc_hit_s6[l] <= walk_elig_s5[l] && (rem_pc_q == prefix_signed[l]);
         walk_best_s6[l] <= walk_elig_s5[l] && (rem_best_q >= prefix_signed[l]);
+        walk_info_s6[l] <= walk_elig_s5[l] && (rem_info_q >= prefix_signed[l]);
       end
     end
   end
@@ -492,6 +499,25 @@ module gal_cons_rank
       end
     end
   end
+
+  // chunks that hold an information position
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_chunks_q <= '0;
+    end else if (state_q == RANK_SETUP) begin
+      info_chunks_q <= '0;
+    end else if (walk_valid[6]) begin
+      for (int c = 0; c < InfoChunks; c++) begin
+        for (int l = 0; l < WalkLanes; l++) begin
+          if (walk_info_s6[l] && walk_pos_s6[l][PosW-1:NodeLogMax] == ChunkW'(c)) begin
+            info_chunks_q[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign info_chunks = info_chunks_q;
 
   // lowest row weight among the data bits
   always_comb begin
