@@ -2,7 +2,11 @@ module gal_cons_sched
   import gal_pkg::*;
 #(
     parameter logic [8:0] ClassEnable = ConsClassEnable,
-    localparam int unsigned InfoBeatW = (DecNMax > EncMaskBeat) ? $clog2(DecNMax / EncMaskBeat) : 1
+    parameter int unsigned Banks = 4,
+    parameter int unsigned EntryW = 2,
+    localparam int unsigned InfoBeatW = (DecNMax > EncMaskBeat) ? $clog2(DecNMax / EncMaskBeat) : 1,
+    localparam int unsigned Chunks = DecNMax / (1 << NodeLogMax),
+    localparam int unsigned BankRowW = SchedAddrW - $clog2(Banks)
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,97 +14,133 @@ module gal_cons_sched
     input logic                start_valid,
     input logic [PairIdxW-1:0] start_buffer,
     input logic [   LogNW-1:0] start_n_log2,
+    input logic [  EntryW-1:0] start_entry,
 
-    input logic                   info_valid,
-    input logic [  InfoBeatW-1:0] info_index,
-    input logic                   info_last,
-    input logic [EncMaskBeat-1:0] info_word,
+    input  logic                   info_valid,
+    output logic                   info_ready,
+    input  logic [  InfoBeatW-1:0] info_index,
+    input  logic                   info_last,
+    input  logic [EncMaskBeat-1:0] info_word,
+    input  logic [     Chunks-1:0] info_chunks,
 
-    output logic                                     sched_wr_en,
-    output logic           [SchedAddrW+PairIdxW-1:0] sched_wr_addr,
-    output gal_sched_rec_t                           sched_wr_data,
-    output logic                                     done,
-    output logic           [        SchedCountW-1:0] node_count
+    output logic           [   Banks-1:0]               sched_wr_en,
+    output logic           [PairIdxW-1:0]               sched_wr_buffer,
+    output logic           [   Banks-1:0][BankRowW-1:0] sched_wr_row,
+    output gal_sched_rec_t [   Banks-1:0]               sched_wr_data,
+
+    output logic                   done,
+    output logic [     EntryW-1:0] done_entry,
+    output logic [   PairIdxW-1:0] done_buffer,
+    output logic [SchedCountW-1:0] node_count
 );
 
   localparam int unsigned ChunkLog2 = NodeLogMax;
   localparam int unsigned Chunk = 1 << ChunkLog2;
-  localparam int unsigned Chunks = DecNMax / Chunk;
-  localparam int unsigned ChunkIdxW = $clog2(Chunks);
+  localparam int unsigned ChunkIdxW = (Chunks > 1) ? $clog2(Chunks) : 1;
+  localparam int unsigned BeatLog2 = $clog2(EncMaskBeat);
+  localparam int unsigned BeatChunks = EncMaskBeat / Chunk;
   localparam int unsigned LocalLevels = ChunkLog2 + 1;
   localparam int unsigned UpperLevels = DecLogNMax - ChunkLog2;
-
-  typedef enum logic [2:0] {
-    SCHED_IDLE,
-    SCHED_COLLECT,
-    SCHED_UPPER,
-    SCHED_LOAD,
-    SCHED_FLAGS,
-    SCHED_STARTS,
-    SCHED_SCAN,
-    SCHED_FINISH
-  } sched_state_e;
+  localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned RankW = BeatLog2 + 1;
+  localparam int unsigned GroupW = RankW - BankW;
+  localparam int unsigned PrefixLanes = 8;
+  localparam int unsigned PrefixGroups = EncMaskBeat / PrefixLanes;
+  localparam int unsigned PrefixW = $clog2(PrefixLanes + 1);
 
   typedef logic [Chunk-1:0] level_bits_t[LocalLevels];
   typedef gal_node_class_e [Chunk-1:0] level_class_t[LocalLevels];
 
-  sched_state_e state_q;
-  logic [PairIdxW-1:0] buffer_q;
-  logic [LogNW-1:0] n_log2_q;
-  logic [DecNMax-1:0] info_q;
-  logic [ChunkIdxW-1:0] chunk_q;
-  logic [ChunkIdxW-1:0] chunk_last_q;
-  logic [Chunks-1:0] upper_cover_q;
-  logic [Chunks-1:0] upper_start_q;
-  logic [Chunks-1:0][LogNW-1:0] upper_level_q;
-  logic [Chunk-1:0] word_q;
-  logic [LocalLevels-1:0][Chunk-1:0] match_q;
-  gal_node_class_e [LocalLevels-1:0][Chunk-1:0] class_q;
-  logic [Chunk-1:0] start_q;
-  logic [Chunk-1:0][LogNW-1:0] start_level_q;
-  gal_node_class_e [Chunk-1:0] start_class_q;
-  logic [SchedCountW-1:0] count_q;
-  logic wr_en_q;
-  logic [SchedAddrW+PairIdxW-1:0] wr_addr_q;
-  gal_sched_rec_t wr_data_q;
-  logic done_q;
+  typedef struct packed {
+    logic [PairIdxW-1:0] buffer;
+    logic [LogNW-1:0] n_log2;
+    logic [EntryW-1:0] entry;
+  } build_ctx_t;
 
-  logic [Chunks-1:0] chunk_zero;
+  typedef struct packed {
+    logic live;
+    logic above;
+    logic first;
+    logic [LogNW-1:0] level;
+  } chunk_upper_t;
+
+  typedef struct packed {
+    logic [InfoBeatW-1:0] index;
+    logic last;
+    build_ctx_t ctx;
+  } beat_tag_t;
+
+  // build whose pass is running
+  build_ctx_t ctx_q;
+
+  // beat pipeline
+  logic advance;
+  logic s1_valid_q;
+  beat_tag_t s1_tag_q;
+  chunk_upper_t [BeatChunks-1:0] s1_upper_q;
+  logic [BeatChunks-1:0][LocalLevels-1:0][Chunk-1:0] s1_match_q;
+  gal_node_class_e [BeatChunks-1:0][LocalLevels-1:0][Chunk-1:0] s1_class_q;
+  logic s2_valid_q;
+  beat_tag_t s2_tag_q;
+  logic [EncMaskBeat-1:0] s2_start_q;
+  logic [EncMaskBeat-1:0][LogNW-1:0] s2_level_q;
+  gal_node_class_e [EncMaskBeat-1:0] s2_class_q;
+  logic s3_valid_q;
+  beat_tag_t s3_tag_q;
+  logic [EncMaskBeat-1:0] s3_start_q;
+  logic [EncMaskBeat-1:0][LogNW-1:0] s3_level_q;
+  gal_node_class_e [EncMaskBeat-1:0] s3_class_q;
+  logic [EncMaskBeat-1:0][RankW-1:0] s3_rank_q;
+  logic [RankW-1:0] s3_total_q;
+
+  // emission
+  logic [GroupW-1:0] group_q;
+  logic [SchedCountW-1:0] count_q;
+  logic [Banks-1:0] wr_en_q;
+  logic [PairIdxW-1:0] wr_buffer_q;
+  logic [Banks-1:0][BankRowW-1:0] wr_row_q;
+  gal_sched_rec_t [Banks-1:0] wr_data_q;
+  logic done_q;
+  logic [EntryW-1:0] done_entry_q;
+  logic [PairIdxW-1:0] done_buffer_q;
+  logic [SchedCountW-1:0] node_count_q;
+
   logic [UpperLevels:0][Chunks-1:0] upper_zero;
-  logic [Chunks-1:0] upper_cover;
-  logic [Chunks-1:0] upper_start;
-  logic [Chunks-1:0][LogNW-1:0] upper_level;
-  level_bits_t zero;
-  level_bits_t one;
-  level_bits_t rep;
-  level_bits_t spc;
-  level_bits_t type1;
-  level_bits_t type2;
-  level_bits_t type3;
-  level_bits_t type4;
-  level_bits_t type5;
-  logic [LocalLevels-1:0][Chunk-1:0] match;
-  level_class_t node_class;
-  logic [LocalLevels-1:0][Chunk-1:0] covered;
-  logic [Chunk-1:0] start;
-  logic [Chunk-1:0][LogNW-1:0] start_level;
-  gal_node_class_e [Chunk-1:0] start_class;
-  logic [ChunkLog2-1:0] first;
-  logic [Chunk-1:0] start_rest;
-  logic emit_upper;
-  gal_sched_rec_t upper_rec;
-  gal_sched_rec_t scan_rec;
+  chunk_upper_t [Chunks-1:0] upper;
+  chunk_upper_t [BeatChunks-1:0] beat_upper;
+  logic [BeatChunks-1:0][LocalLevels-1:0][Chunk-1:0] match;
+  gal_node_class_e [BeatChunks-1:0][LocalLevels-1:0][Chunk-1:0] node_class;
+  logic [EncMaskBeat-1:0] start;
+  logic [EncMaskBeat-1:0][LogNW-1:0] start_level;
+  gal_node_class_e [EncMaskBeat-1:0] start_class;
+  logic [EncMaskBeat-1:0][PrefixW-1:0] local_prefix;
+  logic [PrefixGroups-1:0][PrefixW-1:0] group_total;
+  logic [EncMaskBeat-1:0][RankW-1:0] rank;
+  logic [RankW-1:0] total;
+  logic [Banks-1:0] slot_valid;
+  gal_sched_rec_t [Banks-1:0] slot_rec;
+  logic [BankW:0] slot_count;
+  logic emit_final;
+  logic [SchedCountW-1:0] count_next;
 
   function automatic logic class_on(input gal_node_class_e node_class_code);
     return ClassEnable[node_class_code];
   endfunction
 
-  // upper levels hold only rate-0 nodes
-  always_comb begin
-    for (int c = 0; c < Chunks; c++) begin
-      chunk_zero[c] = (info_q[c*Chunk+:Chunk] == '0);
+  // build context, held from the start to the last beat of the pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_q <= '0;
+    end else if (start_valid) begin
+      ctx_q.buffer <= start_buffer;
+      ctx_q.n_log2 <= start_n_log2;
+      ctx_q.entry  <= start_entry;
     end
-    upper_zero[0] = chunk_zero;
+  end
+
+  // rate-0 nodes above the chunk size, from the chunks that hold information
+  always_comb begin
+    upper_zero[0] = ~info_chunks;
     for (int u = 1; u <= UpperLevels; u++) begin
       upper_zero[u] = '0;
       for (int i = 0; i < (Chunks >> u); i++) begin
@@ -108,286 +148,334 @@ module gal_cons_sched
       end
     end
     for (int c = 0; c < Chunks; c++) begin
-      upper_cover[c] = 1'b0;
-      upper_start[c] = 1'b0;
-      upper_level[c] = '0;
+      upper[c] = '0;
+      upper[c].live = (c >> (int'(ctx_q.n_log2) - ChunkLog2)) == 0;
       for (int u = UpperLevels; u >= 1; u--) begin
-        if (!upper_cover[c] && class_on(
+        if (!upper[c].above && class_on(
                 NODE_RATE0
-            ) && (u + ChunkLog2 <= int'(n_log2_q)) && upper_zero[u][c>>u]) begin
-          upper_cover[c] = 1'b1;
-          upper_level[c] = LogNW'(u + ChunkLog2);
-          upper_start[c] = (c % (1 << u)) == 0;
+            ) && (u + ChunkLog2 <= int'(ctx_q.n_log2)) && upper_zero[u][c>>u]) begin
+          upper[c].above = 1'b1;
+          upper[c].level = LogNW'(u + ChunkLog2);
+          upper[c].first = (c % (1 << u)) == 0;
         end
       end
     end
   end
 
-  // class flags of the chunk subtree
-  always_comb begin
-    zero[0]  = ~word_q;
-    one[0]   = word_q;
-    rep[0]   = word_q;
-    spc[0]   = ~word_q;
-    type1[0] = '0;
-    type2[0] = '0;
-    type3[0] = '0;
-    type4[0] = '0;
-    type5[0] = '0;
-    for (int t = 1; t < LocalLevels; t++) begin
-      zero[t]  = '0;
-      one[t]   = '0;
-      rep[t]   = '0;
-      spc[t]   = '0;
-      type1[t] = '0;
-      type2[t] = '0;
-      type3[t] = '0;
-      type4[t] = '0;
-      type5[t] = '0;
-      for (int i = 0; i < (Chunk >> t); i++) begin
-        zero[t][i] = zero[t-1][2*i] && zero[t-1][2*i+1];
-        one[t][i]  = one[t-1][2*i] && one[t-1][2*i+1];
-        rep[t][i]  = zero[t-1][2*i] && rep[t-1][2*i+1];
-        spc[t][i]  = spc[t-1][2*i] && one[t-1][2*i+1];
-        if (t == 1) begin
-          type1[t][i] = one[t][i];
-        end else begin
-          type1[t][i] = zero[t-1][2*i] && type1[t-1][2*i+1];
-        end
-        if (t == 2) begin
-          type2[t][i] = spc[t][i];
-          type3[t][i] = zero[t-1][2*i] && one[t-1][2*i+1];
-          type4[t][i] = rep[t][i];
-        end else if (t > 2) begin
-          type2[t][i] = zero[t-1][2*i] && type2[t-1][2*i+1];
-          type3[t][i] = type3[t-1][2*i] && one[t-1][2*i+1];
-          type4[t][i] = type4[t-1][2*i] && one[t-1][2*i+1];
-        end
-        if (t == 3) begin
-          type5[t][i] = rep[t-1][2*i] && spc[t-1][2*i+1];
-        end else if (t > 3) begin
-          type5[t][i] = zero[t-1][2*i] && type5[t-1][2*i+1];
-        end
+  // chunks of the beat
+  if (Chunks > BeatChunks) begin : g_beat_upper
+    always_comb begin
+      for (int j = 0; j < BeatChunks; j++) begin
+        beat_upper[j] = upper[{info_index, ($clog2(BeatChunks))'(j)}];
+      end
+    end
+  end else begin : g_beat_upper_one
+    logic unused_index;
+
+    assign unused_index = ^info_index;
+
+    always_comb begin
+      for (int j = 0; j < BeatChunks; j++) begin
+        beat_upper[j] = (j < Chunks) ? upper[ChunkIdxW'(j)] : '0;
       end
     end
   end
 
-  // first matching class, leaves always match
-  always_comb begin
-    for (int t = 0; t < LocalLevels; t++) begin
-      match[t] = '0;
-      node_class[t] = '{default: NODE_RATE0};
-      for (int i = 0; i < (Chunk >> t); i++) begin
-        if (t == 0) begin
-          match[t][i] = 1'b1;
-          node_class[t][i] = word_q[i] ? NODE_RATE1 : NODE_RATE0;
-        end else if (zero[t][i] && class_on(NODE_RATE0)) begin
-          match[t][i] = 1'b1;
-          node_class[t][i] = NODE_RATE0;
-        end else if (one[t][i] && class_on(NODE_RATE1)) begin
-          match[t][i] = 1'b1;
-          node_class[t][i] = NODE_RATE1;
-        end else if (rep[t][i] && class_on(NODE_REP)) begin
-          match[t][i] = 1'b1;
-          node_class[t][i] = NODE_REP;
-        end else if (t >= 2 && spc[t][i] && class_on(NODE_SPC)) begin
-          match[t][i] = 1'b1;
-          node_class[t][i] = NODE_SPC;
-        end else if (t >= 2 && type1[t][i] && class_on(NODE_TYPE1)) begin
-          match[t][i] = 1'b1;
-          node_class[t][i] = NODE_TYPE1;
-        end else if (t >= 3 && type2[t][i] && class_on(NODE_TYPE2)) begin
-          match[t][i] = 1'b1;
-          node_class[t][i] = NODE_TYPE2;
-        end else if (t >= 3 && type3[t][i] && class_on(NODE_TYPE3)) begin
-          match[t][i] = 1'b1;
-          node_class[t][i] = NODE_TYPE3;
-        end else if (t >= 3 && type4[t][i] && class_on(NODE_TYPE4)) begin
-          match[t][i] = 1'b1;
-          node_class[t][i] = NODE_TYPE4;
-        end else if (t >= 3 && type5[t][i] && class_on(NODE_TYPE5)) begin
-          match[t][i] = 1'b1;
-          node_class[t][i] = NODE_TYPE5;
-        end
-      end
-    end
-  end
-
-  // highest match on each path from the chunk root, and where it starts
-  always_comb begin
-    covered[LocalLevels-1] = '0;
-    for (int t = LocalLevels - 2; t >= 0; t--) begin
-      covered[t] = '0;
-      for (int i = 0; i < (Chunk >> t); i++) begin
-        covered[t][i] = covered[t+1][i>>1] || match_q[t+1][i>>1];
-      end
-    end
-    for (int l = 0; l < Chunk; l++) begin
-      start[l] = 1'b0;
-      start_level[l] = '0;
-      start_class[l] = NODE_RATE0;
-      for (int t = 0; t < LocalLevels; t++) begin
-        if ((l % (1 << t)) == 0 && match_q[t][l>>t] && !covered[t][l>>t]) begin
-          start[l] = 1'b1;
-          start_level[l] = LogNW'(t);
-          start_class[l] = class_q[t][l>>t];
-        end
-      end
-    end
-  end
-
-  // next node of the chunk
-  always_comb begin
-    first = '0;
-    for (int l = Chunk - 1; l >= 0; l--) begin
-      if (start_q[l]) begin
-        first = ChunkLog2'(l);
-      end
-    end
-    start_rest = start_q;
-    start_rest[first] = 1'b0;
-  end
-
-  assign scan_rec.level = start_level_q[first];
-  assign scan_rec.index = DecLogNMax'({chunk_q, first} >> start_level_q[first]);
-  assign scan_rec.node_class = start_class_q[first];
-  assign upper_rec.level = upper_level_q[chunk_q];
-  assign upper_rec.index = DecLogNMax'({chunk_q, ChunkLog2'(0)} >> upper_level_q[chunk_q]);
-  assign upper_rec.node_class = NODE_RATE0;
-  assign emit_upper = (state_q == SCHED_LOAD) && upper_start_q[chunk_q];
+  // the pass beat comes straight from flops, so its chunks are classified in the cycle it
+  // is taken
+  assign advance = !s3_valid_q || emit_final;
+  assign info_ready = advance;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= SCHED_IDLE;
-      buffer_q <= '0;
-      n_log2_q <= LogNW'(DecLogNMin);
-      chunk_q <= '0;
-      chunk_last_q <= '0;
-      count_q <= '0;
-      wr_en_q <= 1'b0;
-      wr_addr_q <= '0;
-      done_q <= 1'b0;
-    end else begin
-      wr_en_q <= 1'b0;
-      done_q  <= 1'b0;
-      unique case (state_q)
-        SCHED_IDLE: begin
-          if (start_valid) begin
-            buffer_q <= start_buffer;
-            n_log2_q <= start_n_log2;
-            chunk_last_q <= ChunkIdxW'(((1 << start_n_log2) >> ChunkLog2) - 1);
-            count_q <= '0;
-            state_q <= SCHED_COLLECT;
-          end
-        end
-
-        SCHED_COLLECT: begin
-          if (info_valid && info_last) begin
-            state_q <= SCHED_UPPER;
-          end
-        end
-
-        SCHED_UPPER: begin
-          chunk_q <= '0;
-          state_q <= SCHED_LOAD;
-        end
-
-        SCHED_LOAD: begin
-          if (upper_cover_q[chunk_q]) begin
-            if (emit_upper) begin
-              wr_en_q   <= 1'b1;
-              wr_addr_q <= {buffer_q, SchedAddrW'(count_q)};
-              count_q   <= count_q + SchedCountW'(1);
-            end
-            if (chunk_q == chunk_last_q) begin
-              state_q <= SCHED_FINISH;
-            end
-            chunk_q <= chunk_q + ChunkIdxW'(1);
-          end else begin
-            state_q <= SCHED_FLAGS;
-          end
-        end
-
-        SCHED_FLAGS: begin
-          state_q <= SCHED_STARTS;
-        end
-
-        SCHED_STARTS: begin
-          state_q <= SCHED_SCAN;
-        end
-
-        SCHED_SCAN: begin
-          wr_en_q   <= 1'b1;
-          wr_addr_q <= {buffer_q, SchedAddrW'(count_q)};
-          count_q   <= count_q + SchedCountW'(1);
-          if (start_rest == '0) begin
-            chunk_q <= chunk_q + ChunkIdxW'(1);
-            state_q <= (chunk_q == chunk_last_q) ? SCHED_FINISH : SCHED_LOAD;
-          end
-        end
-
-        // the last record is written at the end of this cycle
-        SCHED_FINISH: begin
-          done_q  <= 1'b1;
-          state_q <= SCHED_IDLE;
-        end
-
-        default: state_q <= SCHED_IDLE;
-      endcase
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else if (advance) begin
+      s1_valid_q <= info_valid;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
     end
   end
 
-  // words past the code are never cleared because no emitted node reads them
-  if (DecNMax > EncMaskBeat) begin : g_info_beats
-    always_ff @(posedge clk) begin
-      if (info_valid && state_q == SCHED_COLLECT) begin
-        info_q[info_index*EncMaskBeat+:EncMaskBeat] <= info_word;
+  // stage 1, class flags of each chunk subtree
+  for (genvar j = 0; j < BeatChunks; j++) begin : g_chunk
+    level_bits_t zero;
+    level_bits_t one;
+    level_bits_t rep;
+    level_bits_t spc;
+    level_bits_t type1;
+    level_bits_t type2;
+    level_bits_t type3;
+    level_bits_t type4;
+    level_bits_t type5;
+    logic [Chunk-1:0] word;
+    logic [LocalLevels-1:0][Chunk-1:0] covered;
+
+    assign word = info_word[j*Chunk+:Chunk];
+
+    always_comb begin
+      zero[0]  = ~word;
+      one[0]   = word;
+      rep[0]   = word;
+      spc[0]   = ~word;
+      type1[0] = '0;
+      type2[0] = '0;
+      type3[0] = '0;
+      type4[0] = '0;
+      type5[0] = '0;
+      for (int t = 1; t < LocalLevels; t++) begin
+        zero[t]  = '0;
+        one[t]   = '0;
+        rep[t]   = '0;
+        spc[t]   = '0;
+        type1[t] = '0;
+        type2[t] = '0;
+        type3[t] = '0;
+        type4[t] = '0;
+        type5[t] = '0;
+        for (int i = 0; i < (Chunk >> t); i++) begin
+          zero[t][i] = zero[t-1][2*i] && zero[t-1][2*i+1];
+          one[t][i]  = one[t-1][2*i] && one[t-1][2*i+1];
+          rep[t][i]  = zero[t-1][2*i] && rep[t-1][2*i+1];
+          spc[t][i]  = spc[t-1][2*i] && one[t-1][2*i+1];
+          if (t == 1) begin
+            type1[t][i] = one[t][i];
+          end else begin
+            type1[t][i] = zero[t-1][2*i] && type1[t-1][2*i+1];
+          end
+          if (t == 2) begin
+            type2[t][i] = spc[t][i];
+            type3[t][i] = zero[t-1][2*i] && one[t-1][2*i+1];
+            type4[t][i] = rep[t][i];
+          end else if (t > 2) begin
+            type2[t][i] = zero[t-1][2*i] && type2[t-1][2*i+1];
+            type3[t][i] = type3[t-1][2*i] && one[t-1][2*i+1];
+            type4[t][i] = type4[t-1][2*i] && one[t-1][2*i+1];
+          end
+          if (t == 3) begin
+            type5[t][i] = rep[t-1][2*i] && spc[t-1][2*i+1];
+          end else if (t > 3) begin
+            type5[t][i] = zero[t-1][2*i] && type5[t-1][2*i+1];
+          end
+        end
       end
     end
-  end else begin : g_info_beat
-    logic unused_info_index;
 
-    assign unused_info_index = ^info_index;
+    // first matching class, leaves always match
+    always_comb begin
+      for (int t = 0; t < LocalLevels; t++) begin
+        match[j][t] = '0;
+        node_class[j][t] = '{default: NODE_RATE0};
+        for (int i = 0; i < (Chunk >> t); i++) begin
+          if (t == 0) begin
+            match[j][t][i] = 1'b1;
+            node_class[j][t][i] = word[i] ? NODE_RATE1 : NODE_RATE0;
+          end else if (zero[t][i] && class_on(NODE_RATE0)) begin
+            match[j][t][i] = 1'b1;
+            node_class[j][t][i] = NODE_RATE0;
+          end else if (one[t][i] && class_on(NODE_RATE1)) begin
+            match[j][t][i] = 1'b1;
+            node_class[j][t][i] = NODE_RATE1;
+          end else if (rep[t][i] && class_on(NODE_REP)) begin
+            match[j][t][i] = 1'b1;
+            node_class[j][t][i] = NODE_REP;
+          end else if (t >= 2 && spc[t][i] && class_on(NODE_SPC)) begin
+            match[j][t][i] = 1'b1;
+            node_class[j][t][i] = NODE_SPC;
+          end else if (t >= 2 && type1[t][i] && class_on(NODE_TYPE1)) begin
+            match[j][t][i] = 1'b1;
+            node_class[j][t][i] = NODE_TYPE1;
+          end else if (t >= 3 && type2[t][i] && class_on(NODE_TYPE2)) begin
+            match[j][t][i] = 1'b1;
+            node_class[j][t][i] = NODE_TYPE2;
+          end else if (t >= 3 && type3[t][i] && class_on(NODE_TYPE3)) begin
+            match[j][t][i] = 1'b1;
+            node_class[j][t][i] = NODE_TYPE3;
+          end else if (t >= 3 && type4[t][i] && class_on(NODE_TYPE4)) begin
+            match[j][t][i] = 1'b1;
+            node_class[j][t][i] = NODE_TYPE4;
+          end else if (t >= 3 && type5[t][i] && class_on(NODE_TYPE5)) begin
+            match[j][t][i] = 1'b1;
+            node_class[j][t][i] = NODE_TYPE5;
+          end
+        end
+      end
+    end
 
-    always_ff @(posedge clk) begin
-      if (info_valid && state_q == SCHED_COLLECT) begin
-        info_q <= info_word[DecNMax-1:0];
+    // stage 2, highest match on each path from the chunk root, or the rate-0 node above it
+    always_comb begin
+      covered[LocalLevels-1] = '0;
+      for (int t = LocalLevels - 2; t >= 0; t--) begin
+        covered[t] = '0;
+        for (int i = 0; i < (Chunk >> t); i++) begin
+          covered[t][i] = covered[t+1][i>>1] || s1_match_q[j][t+1][i>>1];
+        end
+      end
+      for (int l = 0; l < Chunk; l++) begin
+        start[j*Chunk+l] = 1'b0;
+        start_level[j*Chunk+l] = '0;
+        start_class[j*Chunk+l] = NODE_RATE0;
+        if (s1_upper_q[j].above) begin
+          if (l == 0) begin
+            start[j*Chunk+l] = s1_upper_q[j].first;
+            start_level[j*Chunk+l] = s1_upper_q[j].level;
+          end
+        end else begin
+          for (int t = 0; t < LocalLevels; t++) begin
+            if ((l % (1 << t)) == 0 && s1_match_q[j][t][l>>t] && !covered[t][l>>t]) begin
+              start[j*Chunk+l] = 1'b1;
+              start_level[j*Chunk+l] = LogNW'(t);
+              start_class[j*Chunk+l] = s1_class_q[j][t][l>>t];
+            end
+          end
+        end
+        if (!s1_upper_q[j].live) begin
+          start[j*Chunk+l] = 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == SCHED_UPPER) begin
-      upper_cover_q <= upper_cover;
-      upper_start_q <= upper_start;
-      upper_level_q <= upper_level;
+    if (advance && info_valid) begin
+      s1_tag_q.index <= info_index;
+      s1_tag_q.last <= info_last;
+      s1_tag_q.ctx <= ctx_q;
+      s1_upper_q <= beat_upper;
+      s1_match_q <= match;
+      s1_class_q <= node_class;
     end
-    if (state_q == SCHED_LOAD) begin
-      word_q <= info_q[chunk_q*Chunk+:Chunk];
+    if (advance && s1_valid_q) begin
+      s2_tag_q <= s1_tag_q;
+      s2_start_q <= start;
+      s2_level_q <= start_level;
+      s2_class_q <= start_class;
     end
-    if (state_q == SCHED_FLAGS) begin
-      match_q <= match;
-      for (int t = 0; t < LocalLevels; t++) begin
-        class_q[t] <= node_class[t];
+  end
+
+  // stage 3, order of each node start within the beat, in groups of eight lanes
+  always_comb begin
+    for (int g = 0; g < PrefixGroups; g++) begin
+      logic [PrefixW-1:0] running;
+      running = '0;
+      for (int l = 0; l < PrefixLanes; l++) begin
+        local_prefix[g*PrefixLanes+l] = running;
+        running = running + PrefixW'(s2_start_q[g*PrefixLanes+l]);
+      end
+      group_total[g] = running;
+    end
+  end
+
+  always_comb begin
+    logic [RankW-1:0] base;
+    base = '0;
+    for (int g = 0; g < PrefixGroups; g++) begin
+      for (int l = 0; l < PrefixLanes; l++) begin
+        rank[g*PrefixLanes+l] = base + RankW'(local_prefix[g*PrefixLanes+l]);
+      end
+      base = base + RankW'(group_total[g]);
+    end
+    total = base;
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && s2_valid_q) begin
+      s3_tag_q <= s2_tag_q;
+      s3_start_q <= s2_start_q;
+      s3_level_q <= s2_level_q;
+      s3_class_q <= s2_class_q;
+      s3_rank_q <= rank;
+      s3_total_q <= total;
+    end
+  end
+
+  // emission, up to one record per bank each cycle in node order
+  always_comb begin
+    for (int k = 0; k < Banks; k++) begin
+      logic [RankW-1:0] order;
+      logic [LogNW-1:0] level;
+      logic [3:0] class_code;
+      logic [BeatLog2-1:0] lane;
+      logic [DecLogNMax-1:0] position;
+      order = {group_q, BankW'(k)};
+      level = '0;
+      class_code = '0;
+      lane = '0;
+      for (int l = 0; l < EncMaskBeat; l++) begin
+        if (s3_start_q[l] && s3_rank_q[l] == order) begin
+          level = level | s3_level_q[l];
+          class_code = class_code | s3_class_q[l];
+          lane = lane | BeatLog2'(l);
+        end
+      end
+      position = DecLogNMax'({s3_tag_q.index, lane});
+      slot_valid[k] = s3_valid_q && (order < s3_total_q);
+      slot_rec[k].level = level;
+      slot_rec[k].index = position >> level;
+      slot_rec[k].node_class = gal_node_class_e'(class_code);
+    end
+  end
+
+  always_comb begin
+    slot_count = '0;
+    for (int k = 0; k < Banks; k++) begin
+      slot_count = slot_count + (BankW + 1)'(slot_valid[k]);
+    end
+  end
+
+  assign emit_final = s3_valid_q && ({group_q, BankW'(0)} + RankW'(Banks) >= s3_total_q);
+  assign count_next = count_q + SchedCountW'(slot_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_q <= '0;
+      count_q <= '0;
+      wr_en_q <= '0;
+      wr_buffer_q <= '0;
+      done_q <= 1'b0;
+      done_entry_q <= '0;
+      done_buffer_q <= '0;
+      node_count_q <= '0;
+    end else begin
+      done_q <= 1'b0;
+      for (int b = 0; b < Banks; b++) begin
+        wr_en_q[b] <= slot_valid[BankW'(b)-BankW'(count_q)];
+      end
+      if (s3_valid_q) begin
+        wr_buffer_q <= s3_tag_q.ctx.buffer;
+        group_q <= emit_final ? '0 : group_q + GroupW'(1);
+        count_q <= count_next;
+      end
+      if (emit_final && s3_tag_q.last) begin
+        count_q <= '0;
+        done_q <= 1'b1;
+        done_entry_q <= s3_tag_q.ctx.entry;
+        done_buffer_q <= s3_tag_q.ctx.buffer;
+        node_count_q <= count_next;
       end
     end
-    if (state_q == SCHED_STARTS) begin
-      start_q <= start;
-      start_level_q <= start_level;
-      start_class_q <= start_class;
-    end
-    if (state_q == SCHED_SCAN) begin
-      start_q   <= start_rest;
-      wr_data_q <= scan_rec;
-    end else if (emit_upper) begin
-      wr_data_q <= upper_rec;
+  end
+
+  // slot k goes to the bank of record count + k
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Banks; b++) begin
+      logic [BankW-1:0] slot;
+      slot = BankW'(b) - BankW'(count_q);
+      if (slot_valid[slot]) begin
+        wr_row_q[b] <= count_q[SchedAddrW-1:BankW] + BankRowW'(BankW'(b) < BankW'(count_q));
+        wr_data_q[b] <= slot_rec[slot];
+      end
     end
   end
 
   assign sched_wr_en = wr_en_q;
-  assign sched_wr_addr = wr_addr_q;
+  assign sched_wr_buffer = wr_buffer_q;
+  assign sched_wr_row = wr_row_q;
   assign sched_wr_data = wr_data_q;
   assign done = done_q;
-  assign node_count = count_q;
+  assign done_entry = done_entry_q;
+  assign done_buffer = done_buffer_q;
+  assign node_count = node_count_q;
 
 endmodule

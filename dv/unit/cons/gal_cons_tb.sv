@@ -8,6 +8,9 @@ module gal_cons_tb;
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned FrontEndCycles = 600;
   localparam int unsigned ReuseCycles = 4;
+  localparam int unsigned BuildCyclesMax = 40;
+  localparam int unsigned TakeIntervalMax = 24;
+  localparam int unsigned BuildLogNLimit = 9;
   localparam int unsigned EncBeatsMax = EncNMax / EncMaskBeat;
   localparam int DirectedA[4] = '{40, 130, 135, 1};
   localparam int DirectedE[4] = '{432, 351, 321, 25};
@@ -44,12 +47,12 @@ module gal_cons_tb;
   logic built_ready = 1'b0;
   gal_buf_done_t built;
   logic [EngineCount-1:0] rd_en = '0;
-  logic [EngineCount-1:0] rd_buffer = '0;
+  logic [EngineCount-1:0][EnginePairW-1:0] rd_buffer = '0;
   logic [EngineCount-1:0][SchedAddrW-1:0] rd_addr = '0;
   gal_sched_rec_t [EngineCount-1:0] rd_data;
-  gal_sched_rec_t [EngineCount-1:0][1:0] sched_first;
-  gal_hyp_ctx_t [EngineCount-1:0][1:0] eng_ctx;
-  logic [EngineCount-1:0][1:0][DciKMax-1:0][DciKW-1:0] crc_pi;
+  gal_sched_rec_t [EngineCount-1:0][PairsPerEngine-1:0] sched_first;
+  gal_hyp_ctx_t [EngineCount-1:0][PairsPerEngine-1:0] eng_ctx;
+  logic [EngineCount-1:0][PairsPerEngine-1:0][DciKMax-1:0][DciKW-1:0] crc_pi;
   logic enc_req_valid = 1'b0;
   logic enc_req_ready;
   gal_enc_cons_req_t enc_req = '0;
@@ -89,6 +92,27 @@ module gal_cons_tb;
   bit sched_valid[PairCount];
   gal_hyp_ctx_t ctx_expected[PairCount];
   int pi_k[PairCount];
+
+  // build cycles of builds on a quiet unit, by N and rate-matching mode
+  bit quiet_builds = 1'b0;
+  int size_builds[16][3];
+  int size_cycles_max[16][3];
+  int take_interval_min = -1;
+  int take_interval_max = -1;
+  int stream_cycles_max = 0;
+
+  // one build request and the model's schedule, frozen set and node count for it
+  class build_job;
+    gal_build_req_t req;
+    int pair;
+    int a;
+    int e;
+    int n_log2;
+    int mode;
+    int count;
+    int records[1536];
+    byte unsigned frozen[512];
+  endclass
 
   always #5 clk = !clk;
 
@@ -321,19 +345,19 @@ module gal_cons_tb;
     code_req_valid <= 1'b0;
   endtask
 
-  // pair p is read by engine p / 2 as its buffer p % 2
+  // pair p is read by engine p / PairsPerEngine as its buffer p % PairsPerEngine
   function automatic int pair_engine(input int pair);
-    return pair / 2;
+    return pair / PairsPerEngine;
   endfunction
 
-  function automatic bit pair_buffer(input int pair);
-    return 1'(pair % 2);
+  function automatic int pair_buffer(input int pair);
+    return pair % PairsPerEngine;
   endfunction
 
   task automatic read_record(input int pair, input int addr, output gal_sched_rec_t rec);
     int engine = pair_engine(pair);
     rd_en[engine] <= 1'b1;
-    rd_buffer[engine] <= pair_buffer(pair);
+    rd_buffer[engine] <= EnginePairW'(pair_buffer(pair));
     rd_addr[engine] <= SchedAddrW'(addr);
     @(posedge clk);
     rd_en[engine]   <= 1'b0;
@@ -371,8 +395,9 @@ module gal_cons_tb;
       int pair;
       int addr;
       gal_sched_rec_t rec;
-      for (int b = 0; b < 2; b++) begin
-        if (2 * engine + b != skip_pair && sched_valid[2*engine+b]) pairs.push_back(2 * engine + b);
+      for (int b = 0; b < PairsPerEngine; b++) begin
+        int p = PairsPerEngine * engine + b;
+        if (p != skip_pair && sched_valid[p]) pairs.push_back(p);
       end
       if (pairs.size() == 0) begin
         @(posedge clk);
@@ -399,7 +424,7 @@ module gal_cons_tb;
   task automatic check_held_pairs(input int skip_pair);
     for (int p = 0; p < PairCount; p++) begin
       int engine = pair_engine(p);
-      int buffer = p % 2;
+      int buffer = pair_buffer(p);
       if (p == skip_pair || !sched_valid[p]) continue;
       checks++;
       if (eng_ctx[engine][buffer] != ctx_expected[p]) begin
@@ -424,47 +449,68 @@ module gal_cons_tb;
     end
   endtask
 
-  // one build against the model, reading the other pairs meanwhile
-  task automatic run_build(input int pair, input int a, input int e, output int build_cycles);
-    gal_build_req_t req;
+  // request and model results of one build, or null for a code above the build's N
+  task automatic prepare_build(input int pair, input int a, input int e, output build_job job);
     int n_log2;
     int mode;
-    int count;
-    int records[1536];
-    byte unsigned frozen[512];
-    longint start_cycle;
     int k = a + DciCrcW;
-    int engine = pair_engine(pair);
-    int buffer = pair % 2;
-
+    job = null;
     if (gal_model_code_params(a, e, n_log2, mode) < 0) begin
       fail($sformatf("test drew an invalid code A=%0d E=%0d", a, e));
       return;
     end
     if (n_log2 > int'(DecLogNMax)) begin
       builds_skipped++;
-      build_cycles = 0;
       return;
     end
-    count = gal_model_schedule(a, e, int'(ClassEnable), records, 512);
-    void'(gal_model_frozen(a, e, frozen));
+    job = new();
+    job.pair = pair;
+    job.a = a;
+    job.e = e;
+    job.n_log2 = n_log2;
+    job.mode = mode;
+    job.count = gal_model_schedule(a, e, int'(ClassEnable), job.records, 512);
+    void'(gal_model_frozen(a, e, job.frozen));
     build_mode_seen[mode]++;
 
-    req = '0;
-    req.buffer = PairIdxW'(pair);
-    req.ctx.tag = HypTagW'($urandom());
-    req.ctx.n_log2 = LogNW'(n_log2);
-    req.ctx.mode = gal_rm_mode_e'(mode);
-    req.ctx.k = DciKW'(k);
-    req.ctx.a = DciAW'(a);
-    req.ctx.e = EW'(e);
-    for (int r = 0; r < RntiMax; r++) req.ctx.rnti[r] = RntiW'($urandom());
-    req.ctx.rnti_count = RntiCountW'($urandom_range(RntiMax, 1));
-    req.ctx.list_log2  = ListLogW'($urandom());
-    req.ctx.node_count = SchedCountW'($urandom());
+    job.req = '0;
+    job.req.buffer = PairIdxW'(pair);
+    job.req.ctx.tag = HypTagW'($urandom());
+    job.req.ctx.n_log2 = LogNW'(n_log2);
+    job.req.ctx.mode = gal_rm_mode_e'(mode);
+    job.req.ctx.k = DciKW'(k);
+    job.req.ctx.a = DciAW'(a);
+    job.req.ctx.e = EW'(e);
+    for (int r = 0; r < RntiMax; r++) job.req.ctx.rnti[r] = RntiW'($urandom());
+    job.req.ctx.rnti_count = RntiCountW'($urandom_range(RntiMax, 1));
+    job.req.ctx.list_log2  = ListLogW'($urandom());
+    job.req.ctx.node_count = SchedCountW'($urandom());
+  endtask
+
+  // build cycles by N and mode, and the limit for a full build at N = 512
+  task automatic note_build_cycles(input build_job job, input int build_cycles);
+    if (!quiet_builds) return;
+    size_builds[job.n_log2][job.mode]++;
+    if (build_cycles > size_cycles_max[job.n_log2][job.mode]) begin
+      size_cycles_max[job.n_log2][job.mode] = build_cycles;
+    end
+    checks++;
+    if (job.n_log2 == int'(BuildLogNLimit) && build_cycles > int'(BuildCyclesMax)) begin
+      fail($sformatf("A=%0d E=%0d N=512: build took %0d cycles", job.a, job.e, build_cycles));
+    end
+  endtask
+
+  // one build against the model, reading the other pairs meanwhile
+  task automatic run_build(input int pair, input int a, input int e, output int build_cycles);
+    build_job job;
+    longint start_cycle;
+
+    build_cycles = 0;
+    prepare_build(pair, a, e, job);
+    if (job == null) return;
 
     build_valid <= 1'b1;
-    build_req   <= req;
+    build_req   <= job.req;
     do @(posedge clk); while (!build_ready);
     start_cycle = cycle;
     build_open = 1'b1;
@@ -493,21 +539,31 @@ module gal_cons_tb;
     join
 
     checks++;
-    if (int'(built.buffer) != pair || built.tag != req.ctx.tag) begin
+    if (int'(built.buffer) != pair || built.tag != job.req.ctx.tag) begin
       fail($sformatf(
            "built response pair %0d tag %0h, expected %0d %0h", built.buffer, built.tag, pair,
-           req.ctx.tag
+           job.req.ctx.tag
            ));
     end
+    note_build_cycles(job, build_cycles);
     check_held_pairs(pair);
+    verify_build(job);
+  endtask
+
+  // context, interleaver table, first record and schedule of a built pair against the model
+  task automatic verify_build(input build_job job);
+    int pair = job.pair;
+    int engine = pair_engine(pair);
+    int buffer = pair_buffer(pair);
+    int k = job.a + DciCrcW;
 
     // context
     checks++;
     begin
-      gal_hyp_ctx_t expected_ctx = req.ctx;
-      expected_ctx.node_count = SchedCountW'(count);
+      gal_hyp_ctx_t expected_ctx = job.req.ctx;
+      expected_ctx.node_count = SchedCountW'(job.count);
       if (eng_ctx[engine][buffer] != expected_ctx) begin
-        fail($sformatf("A=%0d E=%0d pair %0d: context %p, expected %p", a, e, pair,
+        fail($sformatf("A=%0d E=%0d pair %0d: context %p, expected %p", job.a, job.e, pair,
                        eng_ctx[engine][buffer], expected_ctx));
       end
       ctx_expected[pair] = expected_ctx;
@@ -532,18 +588,20 @@ module gal_cons_tb;
 
     // first record, also kept apart for the start of a decode
     checks++;
-    if (!record_matches(sched_first[engine][buffer], records[0], records[1], records[2])) begin
+    if (!record_matches(
+            sched_first[engine][buffer], job.records[0], job.records[1], job.records[2]
+        )) begin
       fail($sformatf(
            "A=%0d E=%0d pair %0d: first record level %0d index %0d class %0d, model %0d %0d %0d",
-           a,
-           e,
+           job.a,
+           job.e,
            pair,
            sched_first[engine][buffer].level,
            sched_first[engine][buffer].index,
            sched_first[engine][buffer].node_class,
-           records[0],
-           records[1],
-           records[2]
+           job.records[0],
+           job.records[1],
+           job.records[2]
            ));
     end
 
@@ -553,11 +611,119 @@ module gal_cons_tb;
     fork
       if (EngineCount > 1) background_reads(1 - engine, pair);
       begin
-        read_schedule(pair, a, e, n_log2, count, records, frozen);
+        read_schedule(pair, job.a, job.e, job.n_log2, job.count, job.records, job.frozen);
         reads_stop = 1'b1;
       end
     join
     sched_valid[pair] = 1'b1;
+  endtask
+
+  // codes offered back to back, a batch of distinct pairs at a time, while the pairs outside the
+  // batch are read. answers must come in take order and each batch is checked in full after it
+  task automatic test_stream(input int code_a[$], input int code_e[$], input bit held_reads);
+    int batch = (PairCount > 2) ? PairCount - 1 : PairCount;
+    int first_pair = 0;
+    int next = 0;
+    while (next < code_a.size()) begin
+      build_job jobs[$];
+      longint take_cycle[$];
+      for (int j = 0; j < batch && next < code_a.size(); j++) begin
+        build_job job;
+        prepare_build((first_pair + j) % PairCount, code_a[next], code_e[next], job);
+        next++;
+        if (job != null) jobs.push_back(job);
+      end
+      first_pair = (first_pair + 1) % PairCount;
+      if (jobs.size() == 0) continue;
+
+      reads_stop = 1'b0;
+      build_open = 1'b1;
+      fork
+        begin
+          foreach (jobs[j]) begin
+            build_valid <= 1'b1;
+            build_req   <= jobs[j].req;
+            do @(posedge clk); while (!build_ready);
+            take_cycle.push_back(cycle);
+            pair_builds[jobs[j].pair]++;
+            sched_valid[jobs[j].pair] = 1'b0;
+          end
+          build_valid <= 1'b0;
+          build_req   <= gal_build_req_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+        end
+        begin
+          built_ready <= 1'b1;
+          foreach (jobs[j]) begin
+            int build_cycles;
+            do @(posedge clk); while (!built_valid);
+            build_cycles = int'(cycle - take_cycle[j]);
+            checks++;
+            if (int'(built.buffer) != jobs[j].pair || built.tag != jobs[j].req.ctx.tag) begin
+              fail($sformatf("answer %0d of a batch: pair %0d tag %0h, expected %0d %0h", j,
+                             built.buffer, built.tag, jobs[j].pair, jobs[j].req.ctx.tag));
+            end
+            note_build_cycles(jobs[j], build_cycles);
+            if (build_cycles > stream_cycles_max) stream_cycles_max = build_cycles;
+            if (j > 0) begin
+              int interval = int'(take_cycle[j] - take_cycle[j-1]);
+              if (take_interval_min < 0 || interval < take_interval_min) begin
+                take_interval_min = interval;
+              end
+              if (interval > take_interval_max) take_interval_max = interval;
+              checks++;
+              if (interval > int'(TakeIntervalMax)) begin
+                fail($sformatf("A=%0d E=%0d taken %0d cycles after the build before it",
+                               jobs[j].a, jobs[j].e, interval));
+              end
+            end
+          end
+          built_ready <= 1'b0;
+          reads_stop = 1'b1;
+        end
+        if (held_reads) background_reads(0, -1);
+        if (held_reads && EngineCount > 1) background_reads(1, -1);
+      join
+      build_open = 1'b0;
+      check_held_pairs(-1);
+      foreach (jobs[j]) verify_build(jobs[j]);
+    end
+  endtask
+
+  // the first code of each N and rate-matching mode, scanning K from the top and from the bottom
+  task automatic size_codes(ref int code_a[$], ref int code_e[$]);
+    for (int direction = 0; direction < 2; direction++) begin
+      bit found[16][3];
+      found = '{default: '{default: 1'b0}};
+      for (int i = 0; i < CrcAMax; i++) begin
+        int a = (direction == 0) ? CrcAMax - i : i + 1;
+        int k = a + DciCrcW;
+        for (int e = k; e <= 2 * DecNMax && e <= EMax; e++) begin
+          int n_log2;
+          int mode;
+          if (gal_model_code_params(a, e, n_log2, mode) < 0 || n_log2 > int'(DecLogNMax)) continue;
+          if (!found[n_log2][mode]) begin
+            found[n_log2][mode] = 1'b1;
+            code_a.push_back(a);
+            code_e.push_back(e);
+          end
+        end
+      end
+    end
+  endtask
+
+  // every code of the build's largest N with its own frozen set: each E below N, and one E at N
+  // for the repetition codes, whose frozen set does not depend on E
+  task automatic full_size_codes(ref int code_a[$], ref int code_e[$]);
+    for (int a = 1; a <= int'(CrcAMax); a++) begin
+      int k = a + DciCrcW;
+      for (int e = k; e <= int'(DecNMax); e++) begin
+        int n_log2;
+        int mode;
+        if (gal_model_code_params(a, e, n_log2, mode) < 0 || n_log2 != int'(DecLogNMax)) continue;
+        code_a.push_back(a);
+        code_e.push_back(e);
+      end
+    end
   endtask
 
   // all records of a pair against the model, and the frozen set they imply
@@ -822,6 +988,8 @@ module gal_cons_tb;
     void'($urandom(seed));
     $display("cons seed %0d class enable %03h", seed, ClassEnable);
     build_mode_seen = '{default: 0};
+    size_builds = '{default: '{default: 0}};
+    size_cycles_max = '{default: '{default: 0}};
     pair_builds = '{default: 0};
     sched_valid = '{default: 1'b0};
     #1 rst_n = 1'b0;
@@ -836,7 +1004,48 @@ module gal_cons_tb;
     begin
       int errors_before;
       errors_before = errors;
+      quiet_builds = 1'b1;
       test_builds(400);
+
+      // every N and mode one at a time, then back to back: benchmark codes, the same N and mode
+      // codes, and every code of the largest N
+      begin
+        int code_a[$];
+        int code_e[$];
+        int build_cycles;
+        size_codes(code_a, code_e);
+        foreach (code_a[i]) run_build(next_pair(i), code_a[i], code_e[i], build_cycles);
+        test_stream(code_a, code_e, 1'b1);
+        code_a.delete();
+        code_e.delete();
+        for (int i = 0; i < 12; i++) begin
+          code_a.push_back((DecNMax < 512) ? DecNMax / 2 - DciCrcW : 40);
+          code_e.push_back((DecNMax < 512) ? BuildModeE[i%3] : DirectedE[0] << (i % 3));
+        end
+        test_stream(code_a, code_e, 1'b1);
+        $display("cons build back to back, benchmark and per-size codes: takes %0d to %0d %s",
+                 take_interval_min, take_interval_max, "cycles apart");
+        code_a.delete();
+        code_e.delete();
+        // the codes do not depend on the seed, so the first seed alone builds them
+        if (seed == 1) begin
+          full_size_codes(code_a, code_e);
+          test_stream(code_a, code_e, 1'b0);
+          $display("cons build back to back, %0d codes of N=%0d: %s %0d to %0d, longest build %0d",
+                   code_a.size(), DecNMax, "takes cycles apart", take_interval_min,
+                   take_interval_max, stream_cycles_max);
+        end else begin
+          $display("cons build back to back, every code of N=%0d: run at seed 1 only", DecNMax);
+        end
+      end
+      quiet_builds = 1'b0;
+      for (int n = int'(DecLogNMin); n <= int'(DecLogNMax); n++) begin
+        for (int m = 0; m < 3; m++) begin
+          if (size_builds[n][m] == 0) continue;
+          $display("cons build cycles N=%0d mode %0d: %0d builds, longest %0d", 1 << n, m,
+                   size_builds[n][m], size_cycles_max[n][m]);
+        end
+      end
       for (int m = 0; m < 3; m++) begin
         checks++;
         if (build_mode_seen[m] == 0) fail($sformatf("no build in mode %0d", m));
