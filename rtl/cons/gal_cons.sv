@@ -286,12 +286,15 @@ module gal_cons
         pending_valid_q <= 1'b0;
       end
 
+      // a table can end in the cycle that the next one starts
+      if (pi_end) begin
+        entry_q[pi_entry_q].pi_done <= 1'b1;
+      end
       if (build_start) begin
         pi_run_q   <= 1'b1;
         pi_entry_q <= pending_entry_q;
       end else if (pi_end) begin
         pi_run_q <= 1'b0;
-        entry_q[pi_entry_q].pi_done <= 1'b1;
       end
 
       if (sched_done) begin
