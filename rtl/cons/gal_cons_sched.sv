@@ -49,7 +49,6 @@ module gal_cons_sched
   localparam int unsigned PrefixW = $clog2(PrefixLanes + 1);
 
   typedef logic [Chunk-1:0] level_bits_t[LocalLevels];
-  typedef gal_node_class_e [Chunk-1:0] level_class_t[LocalLevels];
 
   typedef struct packed {
     logic [PairIdxW-1:0] buffer;
@@ -117,6 +116,7 @@ module gal_cons_sched
   logic [PrefixGroups-1:0][PrefixW-1:0] group_total;
   logic [EncMaskBeat-1:0][RankW-1:0] rank;
   logic [RankW-1:0] total;
+  logic [EncMaskBeat-1:0] group_hit;
   logic [Banks-1:0] slot_valid;
   gal_sched_rec_t [Banks-1:0] slot_rec;
   logic [BankW:0] slot_count;
@@ -392,6 +392,12 @@ module gal_cons_sched
 
   // emission, up to one record per bank each cycle in node order
   always_comb begin
+    for (int l = 0; l < EncMaskBeat; l++) begin
+      group_hit[l] = s3_start_q[l] && (s3_rank_q[l][RankW-1:BankW] == group_q);
+    end
+  end
+
+  always_comb begin
     for (int k = 0; k < Banks; k++) begin
       logic [RankW-1:0] order;
       logic [LogNW-1:0] level;
@@ -403,7 +409,7 @@ module gal_cons_sched
       class_code = '0;
       lane = '0;
       for (int l = 0; l < EncMaskBeat; l++) begin
-        if (s3_start_q[l] && s3_rank_q[l] == order) begin
+        if (group_hit[l] && s3_rank_q[l][BankW-1:0] == BankW'(k)) begin
           level = level | s3_level_q[l];
           class_code = class_code | s3_class_q[l];
           lane = lane | BeatLog2'(l);
