@@ -663,8 +663,8 @@ module gal_cons_tb;
                              built.buffer, built.tag, jobs[j].pair, jobs[j].req.ctx.tag));
             end
             note_build_cycles(jobs[j], build_cycles);
-            if (build_cycles > stream_cycles_max) stream_cycles_max = build_cycles;
-            if (j > 0) begin
+            if (quiet_builds && build_cycles > stream_cycles_max) stream_cycles_max = build_cycles;
+            if (quiet_builds && j > 0) begin
               int interval = int'(take_cycle[j] - take_cycle[j-1]);
               if (take_interval_min < 0 || interval < take_interval_min) begin
                 take_interval_min = interval;
@@ -1117,6 +1117,22 @@ module gal_cons_tb;
       fork
         test_enc(1);
         test_builds(60);
+      join
+      // back-to-back builds beside encoder requests, which keep their priority
+      fork
+        test_enc(1);
+        begin
+          int code_a[$];
+          int code_e[$];
+          for (int i = 0; i < 60; i++) begin
+            int a;
+            int e;
+            draw_code(a, e);
+            code_a.push_back(a);
+            code_e.push_back(e);
+          end
+          test_stream(code_a, code_e, 1'b1);
+        end
       join
       $display("cons encoder beside builds: longest request to last beat %0d cycles, %0d %s",
                enc_cycles_max, enc_during_builds, "requests taken while a build was open");
