@@ -28,25 +28,23 @@ module gal_cons_rank
     output logic [InfoChunks-1:0] info_chunks
 );
 
-  localparam int unsigned WalkLanes = 16;
-  localparam int unsigned WalkLaneW = $clog2(WalkLanes);
-  localparam int unsigned WalkRows = EncNMax / WalkLanes;
+  localparam int unsigned WalkLanes = 64;
+  localparam int unsigned WalkRows = EncNMax / 32;
   localparam int unsigned WalkRowW = $clog2(WalkRows);
-  localparam int unsigned WalkStages = 9;
+  localparam int unsigned WalkStages = 4;
+  localparam int unsigned GroupLanes = 8;
+  localparam int unsigned Groups = WalkLanes / GroupLanes;
+  localparam int unsigned LocalW = $clog2(GroupLanes + 1);
+  localparam int unsigned PrefixW = $clog2(WalkLanes + 1);
   localparam int unsigned PassLanes = EncMaskBeat;
   localparam int unsigned PassLaneW = $clog2(PassLanes);
   localparam int unsigned LenW = (PosW + 5 > EW) ? PosW + 5 : EW;
   localparam int unsigned WeightW = $clog2(PosW + 1);
-  localparam int unsigned PrefixW = WalkLaneW + 1;
-  localparam int unsigned GroupLanes = 4;
-  localparam int unsigned Groups = WalkLanes / GroupLanes;
-  localparam int unsigned GroupPrefixW = $clog2(GroupLanes + 1);
   localparam int unsigned ChunkW = PosW - NodeLogMax;
+  localparam int unsigned LogNMin = 5;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     RANK_IDLE,
-    RANK_SETUP,
-    RANK_LIMIT,
     RANK_WALK,
     RANK_PASS
   } rank_state_e;
@@ -57,7 +55,6 @@ module gal_cons_rank
     logic [PosW-1:0] pos;
   } weight_cand_t;
 
-  // sub-block interleaver pattern, inverted
   localparam logic [4:0] SubBlockInv[32] = '{
       5'd0,
       5'd1,
@@ -100,15 +97,11 @@ module gal_cons_rank
   logic [CountW-1:0] k_q;
   logic [1:0] pc_count_q;
   logic pc_wm_q;
-  logic [LenW-1:0] code_len_q;
-  logic [PosW:0] punct_len_q;
+  logic setup_q;
   logic [PosW:0] pos_low_q;
   logic [PosW:0] pos_high_q;
   logic [PosW:0] index_low_q;
   logic [PosW:0] index_high_q;
-  logic [LenW-1:0] limit_wide_q;
-  logic [LenW-1:0] limit_narrow_q;
-  logic limit_is_wide_q;
   logic [BeatW-1:0] beat_last_idx_q;
 
   logic signed [CountW:0] rem_info_q;
@@ -118,44 +111,25 @@ module gal_cons_rank
   logic [PosW-1:0] pc_thresh_q;
   logic thresh_found_q;
   weight_cand_t best_q;
+  logic [InfoChunks-1:0] info_chunks_q;
 
   // walk pipeline, stage s holds the row issued s cycles earlier
   logic [WalkRowW-1:0] walk_row_q;
   logic walk_issue_q;
   logic [WalkStages:1] walk_valid;
-  logic [WalkRowW-1:0] walk_row_s1;
   logic [WalkLanes-1:0][PosW-1:0] walk_pos_s1;
-  logic [WalkRowW-1:0] walk_row_s2;
+  logic [WalkLanes-1:0][PosW-1:0] walk_index_s1;
   logic [WalkLanes-1:0][PosW-1:0] walk_pos_s2;
-  logic [WalkLanes-1:0][PosW-1:0] walk_m_s2;
   logic [WalkLanes-1:0][WeightW-1:0] walk_weight_s2;
-  logic [WalkLanes-1:0] walk_pos_ok_s2;
-  logic [WalkRowW-1:0] walk_row_s3;
+  logic [WalkLanes-1:0] walk_elig_s2;
+  logic [WalkLanes-1:0][LocalW-1:0] walk_local_s2;
   logic [WalkLanes-1:0][PosW-1:0] walk_pos_s3;
   logic [WalkLanes-1:0][WeightW-1:0] walk_weight_s3;
-  logic [WalkLanes-1:0] walk_elig_s3;
-  logic [WalkRowW-1:0] walk_row_s4;
-  logic [WalkLanes-1:0][PosW-1:0] walk_pos_s4;
-  logic [WalkLanes-1:0][WeightW-1:0] walk_weight_s4;
-  logic [WalkLanes-1:0] walk_elig_s4;
-  logic [WalkLanes-1:0][GroupPrefixW-1:0] walk_local_s4;
-  logic [Groups-1:0][GroupPrefixW-1:0] walk_group_total_s4;
-  logic [WalkRowW-1:0] walk_row_s5;
-  logic [WalkLanes-1:0][PosW-1:0] walk_pos_s5;
-  logic [WalkLanes-1:0][WeightW-1:0] walk_weight_s5;
-  logic [WalkLanes-1:0] walk_elig_s5;
-  logic [WalkLanes-1:0][PrefixW-1:0] walk_prefix_s5;
-  logic [PrefixW-1:0] walk_total_s5;
-  logic [WalkRowW-1:0] walk_row_s6;
-  logic [WalkLanes-1:0][PosW-1:0] walk_pos_s6;
-  logic [WalkLanes-1:0][WeightW-1:0] walk_weight_s6;
-  logic [WalkLanes-1:0] walk_info_hit_s6;
-  logic [WalkLanes-1:0] walk_pc_hit_s6;
-  logic [WalkLanes-1:0] walk_best_s6;
-  logic [WalkLanes-1:0] walk_info_s6;
-  logic [InfoChunks-1:0] info_chunks_q;
-  weight_cand_t [Groups-1:0] walk_group_s7;
-  weight_cand_t walk_row_best_s8;
+  logic [WalkLanes-1:0] walk_info_hit_s3;
+  logic [WalkLanes-1:0] walk_pc_hit_s3;
+  logic [WalkLanes-1:0] walk_info_s3;
+  logic [WalkLanes-1:0] walk_best_s3;
+  weight_cand_t [Groups-1:0] walk_group_s4;
 
   // pass pipeline
   logic [BeatW-1:0] pass_beat_q;
@@ -177,18 +151,27 @@ module gal_cons_rank
   logic [PassLanes-1:0] pass_frozen_s3;
   logic [PassLanes-1:0] pass_pc_s3;
 
+  logic start_take;
+  logic [LenW-1:0] code_len;
+  logic limit_is_wide;
+  logic [LenW-1:0] limit_wide;
+  logic [LenW-1:0] limit_narrow;
+  logic [WalkRowW-1:0] walk_base;
+  logic [WalkRowW-1:0] walk_last;
   logic [WalkLanes-1:0][PosW-1:0] rom_walk_pos;
+  logic [WalkLanes-1:0][PosW-1:0] rom_walk_index;
   logic [PassLanes-1:0][PosW-1:0] rom_rank;
-  logic walk_busy;
-  logic pass_advance;
-  logic [WalkLanes-1:0][GroupPrefixW-1:0] local_prefix;
-  logic [Groups-1:0][GroupPrefixW-1:0] group_total;
+  logic [1:0][PosW-1:0] lookup_pos;
+  logic [1:0][PosW-1:0] lookup_rank;
+  logic [WalkLanes-1:0] walk_elig;
+  logic [WalkLanes-1:0][WeightW-1:0] walk_weight;
+  logic [WalkLanes-1:0][LocalW-1:0] local_count;
   logic [WalkLanes-1:0][PrefixW-1:0] prefix;
+  logic [PrefixW-1:0] walk_total;
   logic signed [CountW:0] prefix_signed[WalkLanes];
   weight_cand_t [Groups-1:0] group_best;
   weight_cand_t row_best;
-  logic [PosW-1:0] hit_rank;
-  logic [PosW-1:0] pc_rank;
+  logic pass_advance;
   logic [PassLanes-1:0] pass_info;
   logic beat_above_low;
   logic beat_at_low;
@@ -238,14 +221,41 @@ module gal_cons_rank
     return first;
   endfunction
 
+  // pairwise, so that eight candidates take three picks in depth
+  function automatic weight_cand_t pick_of_eight(input weight_cand_t [7:0] cands);
+    weight_cand_t level[8];
+    for (int i = 0; i < 8; i++) begin
+      level[i] = cands[i];
+    end
+    for (int width = 4; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = pick(level[2*i], level[2*i+1]);
+      end
+    end
+    return level[0];
+  endfunction
+
+  // table of N starts at row N / 64, and N = 32 at row 0
+  always_comb begin
+    walk_base = '0;
+    walk_last = '0;
+    if (n_log2_q > LogNW'(LogNMin)) begin
+      walk_base = WalkRowW'(1) << (n_log2_q - LogNW'(LogNMin + 1));
+      walk_last = walk_base - WalkRowW'(1);
+    end
+  end
+
   gal_cons_rel_rom u_rom (
-      .walk_row  (walk_row_q),
-      .walk_pos  (rom_walk_pos),
-      .rank_row  (pass_beat_q),
-      .rank_index(rom_rank)
+      .walk_row   (walk_base | walk_row_q),
+      .walk_pos   (rom_walk_pos),
+      .walk_index (rom_walk_index),
+      .rank_row   (pass_beat_q),
+      .rank_index (rom_rank),
+      .lookup_pos (lookup_pos),
+      .lookup_rank(lookup_rank)
   );
 
-  assign walk_busy = walk_issue_q || (walk_valid != '0);
+  assign start_take = start_valid && idle;
   assign pass_advance = !pass_valid_s3 || beat_ready;
   assign idle = (state_q == RANK_IDLE);
 
@@ -259,16 +269,7 @@ module gal_cons_rank
       k_q <= '0;
       pc_count_q <= '0;
       pc_wm_q <= 1'b0;
-      code_len_q <= '0;
-      punct_len_q <= '0;
-      pos_low_q <= '0;
-      pos_high_q <= '0;
-      index_low_q <= '0;
-      index_high_q <= '0;
-      limit_wide_q <= '0;
-      limit_narrow_q <= '0;
-      limit_is_wide_q <= 1'b0;
-      beat_last_idx_q <= '0;
+      setup_q <= 1'b0;
       walk_issue_q <= 1'b0;
       walk_row_q <= '0;
       pass_issue_q <= 1'b0;
@@ -276,58 +277,31 @@ module gal_cons_rank
     end else begin
       unique case (state_q)
         RANK_IDLE: begin
-          if (start_valid) begin
+          if (start_take) begin
             n_log2_q <= start_n_log2;
             mode_q <= start_mode;
             e_q <= start_e;
             k_q <= start_k;
             pc_count_q <= start_pc_count;
             pc_wm_q <= start_pc_wm;
-            code_len_q <= LenW'(1) << start_n_log2;
-            state_q <= RANK_SETUP;
+            setup_q <= 1'b1;
+            walk_row_q <= '0;
+            walk_issue_q <= 1'b1;
+            state_q <= RANK_WALK;
           end
         end
 
-        // puncturing limit T, ceil(3N/4 - E/2) or ceil(9N/16 - E/4)
-        RANK_SETUP: begin
-          punct_len_q <= (PosW + 1)'(code_len_q - LenW'(e_q));
-          limit_is_wide_q <= (LenW'(e_q) << 2) >= (code_len_q << 1) + code_len_q;
-          limit_wide_q <= (code_len_q << 1) + code_len_q - (LenW'(e_q) << 1) + LenW'(3);
-          limit_narrow_q <= (code_len_q << 3) + code_len_q - (LenW'(e_q) << 2) + LenW'(15);
-          if (n_log2_q > LogNW'(PassLaneW)) begin
-            beat_last_idx_q <= BeatW'((code_len_q >> PassLaneW) - LenW'(1));
-          end else begin
-            beat_last_idx_q <= '0;
-          end
-          state_q <= RANK_LIMIT;
-        end
-
-        // eligible positions lie in [pos_low, pos_high) with m in [index_low, index_high)
-        RANK_LIMIT: begin
-          pos_high_q <= (PosW + 1)'(code_len_q);
-          index_low_q <= '0;
-          index_high_q <= (PosW + 1)'(code_len_q);
-          pos_low_q <= '0;
-          if (mode_q == RM_PUNCTURING) begin
-            index_low_q <= punct_len_q;
-            pos_low_q <= limit_is_wide_q ? (PosW + 1)'(limit_wide_q >> 2) :
-                (PosW + 1)'(limit_narrow_q >> 4);
-          end else if (mode_q == RM_SHORTENING) begin
-            index_high_q <= (PosW + 1)'(e_q);
-          end
-          walk_row_q <= '0;
-          walk_issue_q <= 1'b1;
-          state_q <= RANK_WALK;
-        end
-
+        // the pass compares with the thresholds two cycles after its first beat is issued and
+        // with the weight pick three cycles after, so it starts before the walk has drained
         RANK_WALK: begin
+          setup_q <= 1'b0;
           if (walk_issue_q) begin
             walk_row_q <= walk_row_q + WalkRowW'(1);
-            if (thresh_found_q || walk_row_q == WalkRowW'(WalkRows - 1)) begin
+            if (thresh_found_q || walk_row_q == walk_last) begin
               walk_issue_q <= 1'b0;
             end
           end
-          if (!walk_busy) begin
+          if (!walk_issue_q && !(pc_wm_q && walk_valid[1])) begin
             pass_beat_q <= '0;
             pass_issue_q <= 1'b1;
             state_q <= RANK_PASS;
@@ -351,7 +325,42 @@ module gal_cons_rank
     end
   end
 
-  // walk over the reliability sequence, most reliable first
+  // puncturing limit T, ceil(3N/4 - E/2) or ceil(9N/16 - E/4)
+  always_comb begin
+    code_len = LenW'(1) << n_log2_q;
+    limit_is_wide = (LenW'(e_q) << 2) >= (code_len << 1) + code_len;
+    limit_wide = (code_len << 1) + code_len - (LenW'(e_q) << 1) + LenW'(3);
+    limit_narrow = (code_len << 3) + code_len - (LenW'(e_q) << 2) + LenW'(15);
+  end
+
+  // eligible positions lie in [pos_low, pos_high) with m in [index_low, index_high)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_low_q <= '0;
+      pos_high_q <= '0;
+      index_low_q <= '0;
+      index_high_q <= '0;
+      beat_last_idx_q <= '0;
+    end else if (setup_q) begin
+      pos_high_q <= (PosW + 1)'(code_len);
+      index_low_q <= '0;
+      index_high_q <= (PosW + 1)'(code_len);
+      pos_low_q <= '0;
+      if (mode_q == RM_PUNCTURING) begin
+        index_low_q <= (PosW + 1)'(code_len - LenW'(e_q));
+        pos_low_q <= limit_is_wide ? (PosW + 1)'(limit_wide >> 2) : (PosW + 1)'(limit_narrow >> 4);
+      end else if (mode_q == RM_SHORTENING) begin
+        index_high_q <= (PosW + 1)'(e_q);
+      end
+      if (n_log2_q > LogNW'(PassLaneW)) begin
+        beat_last_idx_q <= BeatW'((code_len >> PassLaneW) - LenW'(1));
+      end else begin
+        beat_last_idx_q <= '0;
+      end
+    end
+  end
+
+  // walk over the positions of the code, most reliable first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_valid <= '0;
@@ -360,77 +369,59 @@ module gal_cons_rank
     end
   end
 
+  // eligible lanes and their count within each group of eight, summed as a prefix tree
+  always_comb begin
+    logic [LocalW-1:0] counts[WalkLanes];
+    for (int l = 0; l < WalkLanes; l++) begin
+      walk_elig[l] = position_ok(walk_pos_s1[l]) && index_ok(walk_index_s1[l]);
+      walk_weight[l] = weight_of(walk_pos_s1[l]);
+      counts[l] = LocalW'(walk_elig[l]);
+    end
+    for (int span = 1; span < GroupLanes; span = span << 1) begin
+      for (int l = WalkLanes - 1; l >= 0; l--) begin
+        if (l % GroupLanes >= span) begin
+          counts[l] = counts[l] + counts[l-span];
+        end
+      end
+    end
+    for (int l = 0; l < WalkLanes; l++) begin
+      local_count[l] = counts[l];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (walk_issue_q) begin
-      walk_row_s1 <= walk_row_q;
-      walk_pos_s1 <= rom_walk_pos;
+      walk_pos_s1   <= rom_walk_pos;
+      walk_index_s1 <= rom_walk_index;
     end
     if (walk_valid[1]) begin
-      walk_row_s2 <= walk_row_s1;
       walk_pos_s2 <= walk_pos_s1;
-      for (int l = 0; l < WalkLanes; l++) begin
-        walk_m_s2[l] <= deinterleave(walk_pos_s1[l], n_log2_q);
-        walk_pos_ok_s2[l] <= position_ok(walk_pos_s1[l]);
-        walk_weight_s2[l] <= weight_of(walk_pos_s1[l]);
-      end
-    end
-    if (walk_valid[2]) begin
-      walk_row_s3 <= walk_row_s2;
-      walk_pos_s3 <= walk_pos_s2;
-      walk_weight_s3 <= walk_weight_s2;
-      for (int l = 0; l < WalkLanes; l++) begin
-        walk_elig_s3[l] <= walk_pos_ok_s2[l] && index_ok(walk_m_s2[l]);
-      end
+      walk_weight_s2 <= walk_weight;
+      walk_elig_s2 <= walk_elig;
+      walk_local_s2 <= local_count;
     end
   end
 
-  // count of eligible lanes up to each lane, in two steps
+  // count of eligible lanes up to each lane, group totals summed as a prefix tree
   always_comb begin
+    logic [PrefixW-1:0] sums[Groups];
     for (int g = 0; g < Groups; g++) begin
-      logic [GroupPrefixW-1:0] running;
-      running = '0;
-      for (int l = 0; l < GroupLanes; l++) begin
-        running = running + GroupPrefixW'(walk_elig_s3[g*GroupLanes+l]);
-        local_prefix[g*GroupLanes+l] = running;
-      end
-      group_total[g] = running;
+      sums[g] = PrefixW'(walk_local_s2[g*GroupLanes+GroupLanes-1]);
     end
-  end
-
-  always_comb begin
-    logic [PrefixW-1:0] base;
-    base = '0;
+    for (int span = 1; span < Groups; span = span << 1) begin
+      for (int g = Groups - 1; g >= span; g--) begin
+        sums[g] = sums[g] + sums[g-span];
+      end
+    end
     for (int g = 0; g < Groups; g++) begin
       for (int l = 0; l < GroupLanes; l++) begin
-        prefix[g*GroupLanes+l] = base + PrefixW'(walk_local_s4[g*GroupLanes+l]);
+        prefix[g*GroupLanes+l] = ((g == 0) ? '0 : sums[(g+Groups-1)%Groups])
+            + PrefixW'(walk_local_s2[g*GroupLanes+l]);
       end
-      base = base + PrefixW'(walk_group_total_s4[g]);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_valid[3]) begin
-      walk_row_s4 <= walk_row_s3;
-      walk_pos_s4 <= walk_pos_s3;
-      walk_weight_s4 <= walk_weight_s3;
-      walk_elig_s4 <= walk_elig_s3;
-      walk_local_s4 <= local_prefix;
-      walk_group_total_s4 <= group_total;
-    end
-    if (walk_valid[4]) begin
-      walk_row_s5 <= walk_row_s4;
-      walk_pos_s5 <= walk_pos_s4;
-      walk_weight_s5 <= walk_weight_s4;
-      walk_elig_s5 <= walk_elig_s4;
-      walk_prefix_s5 <= prefix;
-    end
-  end
-
-  assign walk_total_s5 = walk_prefix_s5[WalkLanes-1];
-
-  always_comb begin
+    walk_total = sums[Groups-1];
     for (int l = 0; l < WalkLanes; l++) begin
-      prefix_signed[l] = signed'((CountW + 1)'(walk_prefix_s5[l]));
+      prefix_signed[l] = signed'((CountW + 1)'(prefix[l]));
     end
   end
 
@@ -440,43 +431,37 @@ module gal_cons_rank
       rem_info_q <= '0;
       rem_pc_q   <= '0;
       rem_best_q <= '0;
-    end else if (state_q == RANK_SETUP) begin
+    end else if (setup_q) begin
       rem_info_q <= (CountW + 1)'(k_q);
       rem_pc_q <= (CountW + 1)'(k_q) - (CountW + 1)'(pc_count_q) + (CountW + 1)'(pc_wm_q)
           + (CountW + 1)'(1);
       rem_best_q <= (CountW + 1)'(k_q) - (CountW + 1)'(pc_count_q);
-    end else if (walk_valid[5]) begin
-      rem_info_q <= rem_info_q - (CountW + 1)'(walk_total_s5);
-      rem_pc_q   <= rem_pc_q - (CountW + 1)'(walk_total_s5);
-      rem_best_q <= rem_best_q - (CountW + 1)'(walk_total_s5);
+    end else if (walk_valid[2]) begin
+      rem_info_q <= rem_info_q - (CountW + 1)'(walk_total);
+      rem_pc_q   <= rem_pc_q - (CountW + 1)'(walk_total);
+      rem_best_q <= rem_best_q - (CountW + 1)'(walk_total);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (walk_valid[5]) begin
-      walk_row_s6 <= walk_row_s5;
-      walk_pos_s6 <= walk_pos_s5;
-      walk_weight_s6 <= walk_weight_s5;
+    if (walk_valid[2]) begin
+      walk_pos_s3 <= walk_pos_s2;
+      walk_weight_s3 <= walk_weight_s2;
       for (int l = 0; l < WalkLanes; l++) begin
-        walk_info_hit_s6[l] <= walk_elig_s5[l] && (rem_info_q == prefix_signed[l]);
-        walk_pc_hit_s6[l] <= walk_elig_s5[l] && (rem_pc_q == prefix_signed[l]);
-        walk_best_s6[l] <= walk_elig_s5[l] && (rem_best_q >= prefix_signed[l]);
-        walk_info_s6[l] <= walk_elig_s5[l] && (rem_info_q >= prefix_signed[l]);
+        walk_info_hit_s3[l] <= walk_elig_s2[l] && (rem_info_q == prefix_signed[l]);
+        walk_pc_hit_s3[l] <= walk_elig_s2[l] && (rem_pc_q == prefix_signed[l]);
+        walk_info_s3[l] <= walk_elig_s2[l] && (rem_info_q >= prefix_signed[l]);
+        walk_best_s3[l] <= walk_elig_s2[l] && (rem_best_q >= prefix_signed[l]);
       end
     end
   end
 
-  // threshold ranks
+  // threshold ranks, at most one lane of a row hits
   always_comb begin
-    hit_rank = '0;
-    pc_rank  = '0;
+    lookup_pos = '0;
     for (int l = 0; l < WalkLanes; l++) begin
-      if (walk_info_hit_s6[l]) begin
-        hit_rank = ~{walk_row_s6, WalkLaneW'(l)};
-      end
-      if (walk_pc_hit_s6[l]) begin
-        pc_rank = ~{walk_row_s6, WalkLaneW'(l)};
-      end
+      lookup_pos[0] = lookup_pos[0] | (walk_pos_s3[l] & {PosW{walk_info_hit_s3[l]}});
+      lookup_pos[1] = lookup_pos[1] | (walk_pos_s3[l] & {PosW{walk_pc_hit_s3[l]}});
     end
   end
 
@@ -485,17 +470,17 @@ module gal_cons_rank
       thresh_q <= '0;
       pc_thresh_q <= '0;
       thresh_found_q <= 1'b0;
-    end else if (state_q == RANK_SETUP) begin
+    end else if (start_take) begin
       thresh_q <= '0;
       pc_thresh_q <= '0;
       thresh_found_q <= 1'b0;
-    end else if (walk_valid[6]) begin
-      if (walk_info_hit_s6 != '0) begin
-        thresh_q <= hit_rank;
+    end else if (walk_valid[3]) begin
+      if (walk_info_hit_s3 != '0) begin
+        thresh_q <= lookup_rank[0];
         thresh_found_q <= 1'b1;
       end
-      if (walk_pc_hit_s6 != '0) begin
-        pc_thresh_q <= pc_rank;
+      if (walk_pc_hit_s3 != '0) begin
+        pc_thresh_q <= lookup_rank[1];
       end
     end
   end
@@ -504,12 +489,12 @@ module gal_cons_rank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       info_chunks_q <= '0;
-    end else if (state_q == RANK_SETUP) begin
+    end else if (start_take) begin
       info_chunks_q <= '0;
-    end else if (walk_valid[6]) begin
+    end else if (walk_valid[3]) begin
       for (int c = 0; c < InfoChunks; c++) begin
         for (int l = 0; l < WalkLanes; l++) begin
-          if (walk_info_s6[l] && walk_pos_s6[l][PosW-1:NodeLogMax] == ChunkW'(c)) begin
+          if (walk_info_s3[l] && walk_pos_s3[l][PosW-1:NodeLogMax] == ChunkW'(c)) begin
             info_chunks_q[c] <= 1'b1;
           end
         end
@@ -522,40 +507,30 @@ module gal_cons_rank
   // lowest row weight among the data bits
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      group_best[g] = '0;
-      for (int l = GroupLanes - 1; l >= 0; l--) begin
-        weight_cand_t lane;
-        lane.valid = walk_best_s6[g*GroupLanes+l];
-        lane.weight = walk_weight_s6[g*GroupLanes+l];
-        lane.pos = walk_pos_s6[g*GroupLanes+l];
-        group_best[g] = pick(lane, group_best[g]);
+      weight_cand_t [GroupLanes-1:0] lanes;
+      for (int l = 0; l < GroupLanes; l++) begin
+        lanes[l].valid = walk_best_s3[g*GroupLanes+l];
+        lanes[l].weight = walk_weight_s3[g*GroupLanes+l];
+        lanes[l].pos = walk_pos_s3[g*GroupLanes+l];
       end
+      group_best[g] = pick_of_eight(lanes);
     end
-  end
-
-  always_comb begin
-    row_best = '0;
-    for (int g = Groups - 1; g >= 0; g--) begin
-      row_best = pick(walk_group_s7[g], row_best);
-    end
+    row_best = pick_of_eight(walk_group_s4);
   end
 
   always_ff @(posedge clk) begin
-    if (walk_valid[6]) begin
-      walk_group_s7 <= group_best;
-    end
-    if (walk_valid[7]) begin
-      walk_row_best_s8 <= row_best;
+    if (walk_valid[3]) begin
+      walk_group_s4 <= group_best;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       best_q <= '0;
-    end else if (state_q == RANK_SETUP) begin
+    end else if (start_take) begin
       best_q <= '0;
-    end else if (walk_valid[8]) begin
-      best_q <= pick(best_q, walk_row_best_s8);
+    end else if (walk_valid[4]) begin
+      best_q <= pick(best_q, row_best);
     end
   end
 
