@@ -1244,6 +1244,26 @@ test-cons``). In a search of one aggregation level and one payload size
 every hypothesis after the first one in each pair keeps its pair's
 schedule.
 
+gal_cons finds the frozen set of a code with a walk and a pass. The walk
+reads the positions below N in reliability order, 64 a cycle, from a table
+that holds one such list for each N from 32 to 1,024, so a code takes N/64
+rows (one row for N = 32). Each entry also holds the sub-block interleaver
+index of its position for that N, and a position is eligible when both lie
+inside the limits set by the rate-matching mode. A count of the eligible
+positions up to each lane finds the K-th eligible position and the last low
+parity-check position, and a lookup in the pass table turns both into their
+places in the reliability sequence. The walk also marks each chunk of
+NodeMax positions that holds an information or parity-check bit, for the
+schedule's rate-0 nodes above the chunk size. The pass reads the places of
+64 positions a cycle and compares them with the thresholds in its third
+stage, so it starts 2 cycles before the walk's last row writes the
+thresholds, and 3 cycles before when the code has a lowest-weight
+parity-check bit. gal_cons_pi builds the input interleaver table 16 pattern
+entries a cycle into one working table and copies it into the pair's table
+in a single cycle, so the pair keeps its previous table whole until then.
+Both tables are generated from TS 38.212 by ``gal_cons_rom_gen.py``, which
+is committed beside them.
+
 LLR stage memories
 ~~~~~~~~~~~~~~~~~~
 
