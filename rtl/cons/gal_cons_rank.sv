@@ -291,8 +291,8 @@ module gal_cons_rank
           end
         end
 
-        // the pass compares with the thresholds two cycles after its first beat is issued and
-        // with the weight pick three cycles after, so it starts before the walk has drained
+        // a row's thresholds are written 4 cycles after it is issued and its weight pick 5, and the
+        // pass compares a beat 2 cycles after issuing it, so it starts before the walk has drained
         RANK_WALK: begin
           setup_q <= 1'b0;
           if (walk_issue_q) begin
