@@ -108,10 +108,6 @@ module gal_cons
   logic [EntryW-1:0] pi_entry_q;
   logic built_valid_q;
   gal_buf_done_t built_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the bound checker
-  logic built_reuse_q;
-  // verilator lint_on UNUSEDSIGNAL
   gal_hyp_ctx_t [PairCount-1:0] ctx_q;
   code_key_t [PairCount-1:0] held_key_q;
   logic [PairCount-1:0] held_valid_q;
@@ -200,9 +196,8 @@ module gal_cons
       .out_data (enc_req)
   );
 
-  // build intake
-  // the build port opens only once the rank engine is about to take a new job, so that a build
-  // never waits behind a whole pass of the one before it
+  // the build port opens with the last beat of the rank engine's job, so that the next build
+  // starts as the engine goes idle but never waits behind a whole pass
   assign cons_srch_build_ready = build_open_q;
   assign build_take = srch_cons_build_valid && build_open_q;
   assign built_take = built_valid_q && srch_cons_built_ready;
@@ -257,7 +252,6 @@ module gal_cons
       pi_entry_q <= '0;
       built_valid_q <= 1'b0;
       built_q <= '0;
-      built_reuse_q <= 1'b0;
       ctx_q <= '0;
       held_key_q <= '0;
       held_valid_q <= '0;
@@ -309,7 +303,6 @@ module gal_cons
         built_valid_q <= 1'b1;
         built_q.buffer <= entry_head.buffer;
         built_q.tag <= entry_head.tag;
-        built_reuse_q <= entry_head.reuse;
         entry_valid_q[entry_rd_q] <= 1'b0;
         entry_rd_q <= entry_rd_q + EntryW'(1);
         if (!entry_head.reuse) begin

@@ -47,6 +47,7 @@ module gal_cons_sched
   localparam int unsigned PrefixLanes = 8;
   localparam int unsigned PrefixGroups = EncMaskBeat / PrefixLanes;
   localparam int unsigned PrefixW = $clog2(PrefixLanes + 1);
+  localparam int unsigned BeatQueueDepth = 4;
 
   typedef logic [Chunk-1:0] level_bits_t[LocalLevels];
 
@@ -69,8 +70,22 @@ module gal_cons_sched
     build_ctx_t ctx;
   } beat_tag_t;
 
+  typedef struct packed {
+    beat_tag_t tag;
+    chunk_upper_t [BeatChunks-1:0] upper;
+    logic [EncMaskBeat-1:0] word;
+  } beat_t;
+
   // build whose pass is running
   build_ctx_t ctx_q;
+
+  // beats waiting for classification
+  beat_t beat_in;
+  beat_t beat;
+  logic beat_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(BeatQueueDepth + 1)-1:0] unused_beat_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   // beat pipeline
   logic advance;
@@ -181,10 +196,31 @@ module gal_cons_sched
     end
   end
 
-  // the pass beat comes straight from flops, so its chunks are classified in the cycle it
-  // is taken
+  // a beat with more records than banks holds the emission for a cycle or more. the beats wait
+  // here with their chunk map, so that the pass runs on and the rank engine is free for the
+  // next build
+  assign beat_in.tag.index = info_index;
+  assign beat_in.tag.last = info_last;
+  assign beat_in.tag.ctx = ctx_q;
+  assign beat_in.upper = beat_upper;
+  assign beat_in.word = info_word;
+
+  gal_fifo #(
+      .Width($bits(beat_t)),
+      .Depth(BeatQueueDepth)
+  ) u_beats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(info_valid),
+      .push_ready(info_ready),
+      .push_data (beat_in),
+      .pop_valid (beat_valid),
+      .pop_ready (advance),
+      .pop_data  (beat),
+      .count     (unused_beat_count)
+  );
+
   assign advance = !s3_valid_q || emit_final;
-  assign info_ready = advance;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,7 +228,7 @@ module gal_cons_sched
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
     end else if (advance) begin
-      s1_valid_q <= info_valid;
+      s1_valid_q <= beat_valid;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
     end
@@ -212,7 +248,7 @@ module gal_cons_sched
     logic [Chunk-1:0] word;
     logic [LocalLevels-1:0][Chunk-1:0] covered;
 
-    assign word = info_word[j*Chunk+:Chunk];
+    assign word = beat.word[j*Chunk+:Chunk];
 
     always_comb begin
       zero[0]  = ~word;
@@ -338,11 +374,9 @@ module gal_cons_sched
   end
 
   always_ff @(posedge clk) begin
-    if (advance && info_valid) begin
-      s1_tag_q.index <= info_index;
-      s1_tag_q.last <= info_last;
-      s1_tag_q.ctx <= ctx_q;
-      s1_upper_q <= beat_upper;
+    if (advance && beat_valid) begin
+      s1_tag_q <= beat.tag;
+      s1_upper_q <= beat.upper;
       s1_match_q <= match;
       s1_class_q <= node_class;
     end

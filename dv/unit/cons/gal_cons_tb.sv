@@ -1029,6 +1029,8 @@ module gal_cons_tb;
         code_e.delete();
         // the codes do not depend on the seed, so the first seed alone builds them
         if (seed == 1) begin
+          take_interval_min = -1;
+          take_interval_max = -1;
           full_size_codes(code_a, code_e);
           test_stream(code_a, code_e, 1'b0);
           $display("cons build back to back, %0d codes of N=%0d: %s %0d to %0d, longest build %0d",
