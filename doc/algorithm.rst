@@ -1233,16 +1233,59 @@ None of these waits for a younger hypothesis, so the oldest number always
 leaves the store and its entry is then free for the next assignment.
 
 gal_cons keeps, for each buffer pair, the N, K, E and rate-matching mode of
-the schedule and interleaver table that it holds. It has one schedule read
-path for each list engine, which reads the pairs of that list engine only,
-and builds one pair at a time, with the encoder's mask requests keeping
-their priority. A build for the code that its pair already holds keeps the
-schedule, the table and the node count, writes the rest of the context
-(tag, RNTIs, list size and threshold) and is answered 2 cycles after it is
-taken, where a full build of the benchmark code takes 109 cycles (``make
-test-cons``). In a search of one aggregation level and one payload size
-every hypothesis after the first one in each pair keeps its pair's
-schedule.
+the schedule and interleaver table that it holds. Each list engine has a
+schedule memory of its own, which holds the pairs of that list engine only
+in four banks by record address mod 4. The bank select of a read is
+registered beside the banks' output registers, so the list engine reads a
+record in one cycle as before and never waits for a build. A build for the
+code that its pair already holds keeps the schedule, the table and the node
+count, writes the rest of the context (tag, RNTIs, list size and threshold)
+and is answered 2 cycles after it is taken when no build is ahead of it. In
+a search of one aggregation level and one payload size every hypothesis
+after the first one in each pair keeps its pair's schedule.
+
+Any other build passes through two stages. In stage R gal_cons_rank walks
+the code's positions and then passes over them one 64-position beat a
+cycle, as described below, and gal_cons_pi builds the interleaver table
+beside it. In stage S gal_cons_sched takes each beat into a queue of four
+beats, classifies its chunks of NodeMax positions in three pipeline stages,
+and writes the beat's records in node order, up to four a cycle (one to
+each bank). The rate-0 nodes above the chunk size come from
+the walk's map of the chunks that hold information bits, which is ready
+before the first beat. A beat with more than four records holds the
+classification for a cycle or more, while the queue lets the pass run on.
+The build port opens with the last beat of the rank engine's job, so the
+next build enters stage R as the engine goes idle while stage S and the
+table finish the one before, and the builds are answered in the order they
+were taken. The encoder's mask requests keep their priority over a waiting
+build, which is passed over at most once. gal_srch builds only into pairs
+whose list engine does not read them, and ``gal_cons_chk`` asserts that no
+schedule write meets a read of its pair.
+
+``make test-cons`` builds every code of N = 512 with a frozen set of its
+own (29,928 codes) back to back, checks each against the C model and
+measures the figures below. A repetition code with E above N has the
+frozen set of E = N, so it is built once for each K. The target also prints
+the longest build at each N and rate-matching mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+     - Measured
+   * - Build taken to built, benchmark code (A = 40, E = 432)
+     -
+     - 25 cycles
+   * - Build taken to built, any code of N = 512
+     - 40 cycles
+     - 33 cycles
+   * - Take to next take of back-to-back builds at N = 512
+     - 24 cycles
+     - 19 to 22 cycles
+   * - Build of the held code taken to built
+     - 2 cycles
+     - 2 cycles
 
 gal_cons finds the frozen set of a code with a walk and a pass. The walk
 reads the positions below N in reliability order, 64 a cycle, from a table
