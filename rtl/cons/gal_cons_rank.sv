@@ -315,7 +315,8 @@ module gal_cons_rank
               pass_issue_q <= 1'b0;
             end
           end
-          if (!pass_issue_q && !pass_valid_s1 && !pass_valid_s2 && !pass_valid_s3) begin
+          // the last beat is the only one left in the pass when it is taken
+          if (pass_valid_s3 && beat_ready && pass_last_s3) begin
             state_q <= RANK_IDLE;
           end
         end
