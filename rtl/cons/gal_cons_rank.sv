@@ -109,7 +109,6 @@ module gal_cons_rank
   logic signed [CountW:0] rem_best_q;
   logic [PosW-1:0] thresh_q;
   logic [PosW-1:0] pc_thresh_q;
-  logic thresh_found_q;
   weight_cand_t best_q;
   logic [InfoChunks-1:0] info_chunks_q;
 
@@ -152,6 +151,7 @@ module gal_cons_rank
   logic [PassLanes-1:0] pass_pc_s3;
 
   logic start_take;
+  logic walk_hit;
   logic [LenW-1:0] code_len;
   logic limit_is_wide;
   logic [LenW-1:0] limit_wide;
@@ -256,6 +256,7 @@ module gal_cons_rank
   );
 
   assign start_take = start_valid && idle;
+  assign walk_hit = walk_valid[3] && (walk_info_hit_s3 != '0);
   assign pass_advance = !pass_valid_s3 || beat_ready;
   assign idle = (state_q == RANK_IDLE);
 
@@ -292,16 +293,20 @@ module gal_cons_rank
         end
 
         // a row's thresholds are written 4 cycles after it is issued and its weight pick 5, and the
-        // pass compares a beat 2 cycles after issuing it, so it starts before the walk has drained
+        // pass compares a beat 2 cycles after issuing it. the pass therefore starts when the row
+        // that holds the K-th eligible position leaves stage 3, or 2 cycles after the last row
+        // (3 with a lowest-weight parity bit) if that is sooner. rows issued behind the one that
+        // hits change nothing
         RANK_WALK: begin
           setup_q <= 1'b0;
           if (walk_issue_q) begin
             walk_row_q <= walk_row_q + WalkRowW'(1);
-            if (thresh_found_q || walk_row_q == walk_last) begin
+            if (walk_row_q == walk_last) begin
               walk_issue_q <= 1'b0;
             end
           end
-          if (!walk_issue_q && !(pc_wm_q && walk_valid[1])) begin
+          if (walk_hit || (!walk_issue_q && !(pc_wm_q && walk_valid[1]))) begin
+            walk_issue_q <= 1'b0;
             pass_beat_q <= '0;
             pass_issue_q <= 1'b1;
             state_q <= RANK_PASS;
@@ -470,15 +475,12 @@ module gal_cons_rank
     if (!rst_n) begin
       thresh_q <= '0;
       pc_thresh_q <= '0;
-      thresh_found_q <= 1'b0;
     end else if (start_take) begin
       thresh_q <= '0;
       pc_thresh_q <= '0;
-      thresh_found_q <= 1'b0;
     end else if (walk_valid[3]) begin
       if (walk_info_hit_s3 != '0) begin
         thresh_q <= lookup_rank[0];
-        thresh_found_q <= 1'b1;
       end
       if (walk_pc_hit_s3 != '0) begin
         pc_thresh_q <= lookup_rank[1];
