@@ -1299,13 +1299,15 @@ places in the reliability sequence. The walk also marks each chunk of
 NodeMax positions that holds an information or parity-check bit, for the
 schedule's rate-0 nodes above the chunk size. The pass reads the places of
 64 positions a cycle and compares them with the thresholds in its third
-stage, so it starts 2 cycles before the walk's last row writes the
-thresholds, and 3 cycles before when the code has a lowest-weight
-parity-check bit. gal_cons_pi builds the input interleaver table 16 pattern
-entries a cycle into one working table and copies it into the pair's table
-in a single cycle, so the pair keeps its previous table whole until then.
-Both tables are generated from TS 38.212 by ``gal_cons_rom_gen.py``, which
-is committed beside them.
+stage. It starts in the cycle after the row that holds the K-th eligible
+position has been counted, or 2 cycles after the walk reads its last row (3
+when the code has a lowest-weight parity-check bit) if that is sooner, so
+the rows that the walk reads behind the K-th eligible position cost no time.
+gal_cons_pi builds the input interleaver table 16 pattern entries a cycle
+into one working table and copies it into the pair's table in a single
+cycle, so the pair keeps its previous table whole until then. Both tables
+are generated from TS 38.212 by ``gal_cons_rom_gen.py``, which is committed
+beside them.
 
 LLR stage memories
 ~~~~~~~~~~~~~~~~~~
