@@ -42,6 +42,7 @@ module gal_cons_chk
     input logic [EncNMax/(1<<NodeLogMax)-1:0] rank_info_chunks,
     input logic owner_enc_q,
     input logic pi_busy,
+    input logic pi_run_q,
     input logic [3:0] sched_wr_en,
     input logic [PairIdxW-1:0] sched_wr_buffer,
     input logic [3:0][SchedAddrW-3:0] sched_wr_row,
@@ -323,9 +324,14 @@ module gal_cons_chk
   end
 
   // the interleaver table starts only when the last is done, and is busy from the next cycle
+  // until it ends
   pi_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) build_start |-> !pi_busy)
   else $error("%m: interleaver table started while busy");
+
+  pi_busy_started :
+  assert property (@(posedge clk) disable iff (!rst_n) pi_busy |-> pi_run_q)
+  else $error("%m: interleaver table busy without a build");
 
   pi_busy_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) build_start |=> pi_busy)
