@@ -31,10 +31,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# The reliability-sequence ROM (10,240 bits) and the CRC column tables (6,144 bits each) are
+# The reliability tables of gal_cons_rank (the walk's position and index tables of 20,480 bits
+# each, and the pass table of 10,240 bits) and the CRC column tables (6,144 bits each) are
 # constant tables that map to logic. Every RAM above 4,096 bits goes to a macro through the
 # RAM wrapper, so the limit is raised to the largest table only.
-export SYNTH_MEMORY_MAX_BITS = 10240
+export SYNTH_MEMORY_MAX_BITS = 20480
 
 # The front end gives every instance its own module, so abc would map gal_node's per-path
 # modules once for each of the eight paths. They take nothing from the path index, and the
