@@ -1276,13 +1276,13 @@ the longest build at each N and rate-matching mode.
      - Measured
    * - Build taken to built, benchmark code (A = 40, E = 432)
      -
-     - 25 cycles
+     - 23 cycles
    * - Build taken to built, any code of N = 512
      - 40 cycles
      - 33 cycles
    * - Take to next take of back-to-back builds at N = 512
      - 24 cycles
-     - 19 to 22 cycles
+     - 17 to 22 cycles
    * - Build of the held code taken to built
      - 2 cycles
      - 2 cycles

@@ -68,12 +68,12 @@ report, or a negative slack.
      - one module with no parts below it (four root buffers' flip-flops with their enables, a 16-way read selection per pair)
      - ``synth SYNTH_TOP=gal_rrec``, RTL of 4a00c5d
    * - gal_cons
-     - +646 ps
-     - in gal_cons's own logic
-     - 94,219
-     - 16,491
-     - gal_cons_pi 53,144 cells (6,351 um^2) with the four pairs' interleaver tables, gal_cons_rank 27,283 cells (3,857 um^2)
-     - ``synth SYNTH_TOP=gal_cons``, RTL of 4a00c5d
+     - +462 ps
+     - inside gal_cons_sched
+     - 137,839
+     - 22,175
+     - gal_cons_pi 64,441 cells (8,046 um^2) with the four pairs' interleaver tables and the working table, gal_cons_rank 55,227 cells (7,195 um^2)
+     - ``synth SYNTH_TOP=gal_cons``, RTL of 2934c2e
    * - gal_tree
      - +262 ps
      - partial-sum read level register of gal_tree_fg to a word of LLR stage memory 0
@@ -132,6 +132,11 @@ which leaves the list-step stage searches out of their timing step, and so
 were gal_srch, gal_rrec, gal_cons, gal_crc, gal_sort, gal_dma, gal_host and
 gal_enc. The list engine units are synthesized once and linked twice, as
 ``g_engine[0]`` and ``g_engine[1]``.
+
+The gal_cons row is of a later tree, with the overlapped build pipeline, and
+was synthesized alone. ``make synth-top`` has not been run on it, so the
+linked figures below still hold the earlier gal_cons netlist of 94,219
+cells.
 
 ``make synth-top SYNTH_KEEP=<all ten units>`` linked 3,507,970 cells, the
 sum of the units' own reports with each list engine unit counted twice and
