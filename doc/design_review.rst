@@ -298,9 +298,16 @@ has not been run.
        made one at a time, and in the benchmark's shuffled mix of three
        codes about two of three hypotheses rebuild.
      - medium
-     - None in the plan, which keeps one build at a time in gal_cons. The
-       miss is listed as a known issue with its measured figures.
-     - ``make test-top`` (front_end_time, listed as failing).
+     - gal_cons overlaps its builds, so the next build enters the rank
+       engine while the last one finishes, and a full build of any code of
+       N = 512 is answered within 40 cycles of being taken and builds are
+       taken at least once every 24 cycles. The measured figures are in the
+       Hypothesis hand-off section of the Algorithm chapter.
+     - ``make test-cons`` (cons_build, every code of N = 512 back to back).
+       ``make test-top`` (front_end_time, seed 1, ideal memory) now misses
+       with 1 of 18, 0 of 13 and 1 of 9 hypotheses at levels 4, 8 and 16,
+       both late on their fill (148 and 174 cycles) and built after 32 and
+       35 cycles. It is still listed as failing.
    * - E8
      - A stop meets another event of its job in one cycle: a start being
        accepted, a verdict on a list engine that also has a loaded pair of
