@@ -97,7 +97,10 @@ module gal_cons_chk
   assign enc_take = enc_cons_req_valid && cons_enc_req_ready;
   assign mask_take = cons_enc_mask_valid && enc_cons_mask_ready && cons_enc_mask.last;
   assign build_code = {
-    srch_cons_build.ctx.n_log2, srch_cons_build.ctx.mode, srch_cons_build.ctx.k, srch_cons_build.ctx.e
+    srch_cons_build.ctx.n_log2,
+    srch_cons_build.ctx.mode,
+    srch_cons_build.ctx.k,
+    srch_cons_build.ctx.e
   };
   assign build_beat_take = rank_beat_valid && rank_beat_ready && !owner_enc_q;
   assign beat_info = ~rank_beat_frozen;
@@ -250,8 +253,12 @@ module gal_cons_chk
   built_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       cons_srch_built_valid |-> build_open_q != '0 && cons_srch_built == order_q[order_rd_q])
-  else $error("%m: built answer pair %0d tag %0h out of take order", cons_srch_built.buffer,
-              cons_srch_built.tag);
+  else
+    $error(
+        "%m: built answer pair %0d tag %0h out of take order",
+        cons_srch_built.buffer,
+        cons_srch_built.tag
+    );
 
   builds_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) build_open_q <= OutstandingW'(OrderDepth - 2))
@@ -281,7 +288,7 @@ module gal_cons_chk
         pass_next_index_q <= '0;
         pass_n_log2_q <= pending_q.ctx.n_log2;
       end else if (build_beat_take) begin
-        pass_beat_seen_q <= 1'b1;
+        pass_beat_seen_q  <= 1'b1;
         pass_next_index_q <= pass_next_index_q + 1'b1;
         if (rank_beat_last) begin
           pass_open_q <= 1'b0;
@@ -305,8 +312,9 @@ module gal_cons_chk
   else $error("%m: build pass of N=2^%0d ends at beat %0d", pass_n_log2_q, rank_beat_index);
 
   info_chunks_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pass_open_q && pass_beat_seen_q |-> $stable(rank_info_chunks))
+  assert property (@(posedge clk) disable iff (!rst_n) pass_open_q && pass_beat_seen_q |-> $stable(
+      rank_info_chunks
+  ))
   else $error("%m: info_chunks changed during a build pass");
 
   info_chunks_past_code :
@@ -319,8 +327,11 @@ module gal_cons_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         build_beat_take && (32'(rank_beat_index) * EncMaskBeat + j * Chunk < (32'(1) << pass_n_log2_q))
         |-> rank_info_chunks[32'(rank_beat_index)*BeatChunks+j] == (beat_info[j*Chunk+:Chunk] != '0))
-    else $error("%m: info_chunks bit of chunk %0d differs from its beat", 32'(rank_beat_index) *
-                BeatChunks + j);
+    else
+      $error(
+          "%m: info_chunks bit of chunk %0d differs from its beat",
+          32'(rank_beat_index) * BeatChunks + j
+      );
   end
 
   // the interleaver table starts only when the last is done, and is busy from the next cycle
@@ -407,8 +418,9 @@ module gal_cons_chk
   assert property (@(posedge clk) disable iff (!rst_n) build_take |-> build_reuse ==
       (held_valid_q[srch_cons_build.buffer] && held_code_q[srch_cons_build.buffer] == build_code))
   else
-    $error("%m: pair %0d held-code decision differs from its completed builds",
-           srch_cons_build.buffer);
+    $error(
+        "%m: pair %0d held-code decision differs from its completed builds", srch_cons_build.buffer
+    );
 
   // a built context holds until the next build request for its pair
   for (genvar p = 0; p < PairCount; p++) begin : g_pair

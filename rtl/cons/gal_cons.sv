@@ -22,10 +22,10 @@ module gal_cons
     input  logic          srch_cons_built_ready,
     output gal_buf_done_t cons_srch_built,
 
-    input  logic           [EngineCount-1:0]                    tree_cons_sched_rd_en,
-    input  logic           [EngineCount-1:0][  EnginePairW-1:0] tree_cons_sched_rd_buffer,
-    input  logic           [EngineCount-1:0][   SchedAddrW-1:0] tree_cons_sched_rd_addr,
-    output gal_sched_rec_t [EngineCount-1:0]                    cons_tree_sched_rd_data,
+    input  logic           [EngineCount-1:0]                     tree_cons_sched_rd_en,
+    input  logic           [EngineCount-1:0][   EnginePairW-1:0] tree_cons_sched_rd_buffer,
+    input  logic           [EngineCount-1:0][    SchedAddrW-1:0] tree_cons_sched_rd_addr,
+    output gal_sched_rec_t [EngineCount-1:0]                     cons_tree_sched_rd_data,
     output gal_sched_rec_t [EngineCount-1:0][PairsPerEngine-1:0] cons_tree_sched_first,
 
     output gal_hyp_ctx_t [EngineCount-1:0][PairsPerEngine-1:0] cons_eng_ctx,
@@ -293,7 +293,7 @@ module gal_cons
 
       if (sched_done) begin
         entry_q[sched_done_entry].sched_done <= 1'b1;
-        ctx_q[sched_done_buffer].node_count <= sched_count;
+        ctx_q[sched_done_buffer].node_count  <= sched_count;
       end
 
       if (built_take) begin

@@ -375,13 +375,13 @@ module gal_cons_sched
 
   always_ff @(posedge clk) begin
     if (advance && beat_valid) begin
-      s1_tag_q <= beat.tag;
+      s1_tag_q   <= beat.tag;
       s1_upper_q <= beat.upper;
       s1_match_q <= match;
       s1_class_q <= node_class;
     end
     if (advance && s1_valid_q) begin
-      s2_tag_q <= s1_tag_q;
+      s2_tag_q   <= s1_tag_q;
       s2_start_q <= start;
       s2_level_q <= start_level;
       s2_class_q <= start_class;
@@ -415,11 +415,11 @@ module gal_cons_sched
 
   always_ff @(posedge clk) begin
     if (advance && s2_valid_q) begin
-      s3_tag_q <= s2_tag_q;
+      s3_tag_q   <= s2_tag_q;
       s3_start_q <= s2_start_q;
       s3_level_q <= s2_level_q;
       s3_class_q <= s2_class_q;
-      s3_rank_q <= rank;
+      s3_rank_q  <= rank;
       s3_total_q <= total;
     end
   end
@@ -503,7 +503,7 @@ module gal_cons_sched
       logic [BankW-1:0] slot;
       slot = BankW'(b) - BankW'(count_q);
       if (slot_valid[slot]) begin
-        wr_row_q[b] <= count_q[SchedAddrW-1:BankW] + BankRowW'(BankW'(b) < BankW'(count_q));
+        wr_row_q[b]  <= count_q[SchedAddrW-1:BankW] + BankRowW'(BankW'(b) < BankW'(count_q));
         wr_data_q[b] <= slot_rec[slot];
       end
     end

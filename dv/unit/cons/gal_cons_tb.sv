@@ -403,7 +403,7 @@ module gal_cons_tb;
         @(posedge clk);
         continue;
       end
-      pair = pairs[$urandom_range(pairs.size() - 1)];
+      pair = pairs[$urandom_range(pairs.size()-1)];
       addr = $urandom_range(sched_expected[pair].size() / 3 - 1);
       read_record(pair, addr, rec);
       checks++;
@@ -414,8 +414,9 @@ module gal_cons_tb;
               sched_expected[pair][3*addr+1],
               sched_expected[pair][3*addr+2]
           )) begin
-        fail($sformatf("pair %0d record %0d changed while pair %0d was built or read", pair, addr,
-                       skip_pair));
+        fail($sformatf(
+             "pair %0d record %0d changed while pair %0d was built or read", pair, addr, skip_pair
+             ));
       end
     end
   endtask
@@ -503,7 +504,7 @@ module gal_cons_tb;
   // one build against the model, reading the other pairs meanwhile
   task automatic run_build(input int pair, input int a, input int e, output int build_cycles);
     build_job job;
-    longint start_cycle;
+    longint   start_cycle;
 
     build_cycles = 0;
     prepare_build(pair, a, e, job);
@@ -513,9 +514,9 @@ module gal_cons_tb;
     build_req   <= job.req;
     do @(posedge clk); while (!build_ready);
     start_cycle = cycle;
-    build_open = 1'b1;
+    build_open  = 1'b1;
     build_valid <= 1'b0;
-    build_req <= gal_build_req_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    build_req   <= gal_build_req_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     pair_builds[pair]++;
     // the pair's old schedule is gone once the build is taken
     sched_valid[pair] = 1'b0;
@@ -531,8 +532,8 @@ module gal_cons_tb;
         built_ready <= 1'b1;
         @(posedge clk);
         built_ready <= 1'b0;
-        build_open  = 1'b0;
-        reads_stop  = 1'b1;
+        build_open = 1'b0;
+        reads_stop = 1'b1;
       end
       background_reads(0, pair);
       if (EngineCount > 1) background_reads(1, pair);
@@ -541,7 +542,10 @@ module gal_cons_tb;
     checks++;
     if (int'(built.buffer) != pair || built.tag != job.req.ctx.tag) begin
       fail($sformatf(
-           "built response pair %0d tag %0h, expected %0d %0h", built.buffer, built.tag, pair,
+           "built response pair %0d tag %0h, expected %0d %0h",
+           built.buffer,
+           built.tag,
+           pair,
            job.req.ctx.tag
            ));
     end
@@ -563,8 +567,14 @@ module gal_cons_tb;
       gal_hyp_ctx_t expected_ctx = job.req.ctx;
       expected_ctx.node_count = SchedCountW'(job.count);
       if (eng_ctx[engine][buffer] != expected_ctx) begin
-        fail($sformatf("A=%0d E=%0d pair %0d: context %p, expected %p", job.a, job.e, pair,
-                       eng_ctx[engine][buffer], expected_ctx));
+        fail($sformatf(
+             "A=%0d E=%0d pair %0d: context %p, expected %p",
+             job.a,
+             job.e,
+             pair,
+             eng_ctx[engine][buffer],
+             expected_ctx
+             ));
       end
       ctx_expected[pair] = expected_ctx;
       pi_k[pair] = k;
@@ -659,8 +669,14 @@ module gal_cons_tb;
             build_cycles = int'(cycle - take_cycle[j]);
             checks++;
             if (int'(built.buffer) != jobs[j].pair || built.tag != jobs[j].req.ctx.tag) begin
-              fail($sformatf("answer %0d of a batch: pair %0d tag %0h, expected %0d %0h", j,
-                             built.buffer, built.tag, jobs[j].pair, jobs[j].req.ctx.tag));
+              fail($sformatf(
+                   "answer %0d of a batch: pair %0d tag %0h, expected %0d %0h",
+                   j,
+                   built.buffer,
+                   built.tag,
+                   jobs[j].pair,
+                   jobs[j].req.ctx.tag
+                   ));
             end
             note_build_cycles(jobs[j], build_cycles);
             if (quiet_builds && build_cycles > stream_cycles_max) stream_cycles_max = build_cycles;
@@ -672,8 +688,12 @@ module gal_cons_tb;
               if (interval > take_interval_max) take_interval_max = interval;
               checks++;
               if (interval > int'(TakeIntervalMax)) begin
-                fail($sformatf("A=%0d E=%0d taken %0d cycles after the build before it",
-                               jobs[j].a, jobs[j].e, interval));
+                fail($sformatf(
+                     "A=%0d E=%0d taken %0d cycles after the build before it",
+                     jobs[j].a,
+                     jobs[j].e,
+                     interval
+                     ));
               end
             end
           end
@@ -1004,7 +1024,7 @@ module gal_cons_tb;
     begin
       int errors_before;
       errors_before = errors;
-      quiet_builds = 1'b1;
+      quiet_builds  = 1'b1;
       test_builds(400);
 
       // every N and mode one at a time, then back to back: benchmark codes, the same N and mode
@@ -1114,7 +1134,7 @@ module gal_cons_tb;
     // encoder requests while builds run, then a reset in mid-build
     begin
       int errors_before;
-      errors_before = errors;
+      errors_before  = errors;
       enc_cycles_max = 0;
       fork
         test_enc(1);
