@@ -73,7 +73,7 @@ report, or a negative slack.
      - 137,839
      - 22,175
      - gal_cons_pi 64,441 cells (8,046 um^2) with the four pairs' interleaver tables and the working table, gal_cons_rank 55,227 cells (7,195 um^2)
-     - ``synth SYNTH_TOP=gal_cons``, RTL of 2934c2e
+     - ``synth SYNTH_TOP=gal_cons``, RTL of 3544e26
    * - gal_tree
      - +262 ps
      - partial-sum read level register of gal_tree_fg to a word of LLR stage memory 0
