@@ -79,12 +79,31 @@
   endtask
 
   task automatic test_decode_3000();
+    int first_event;
+    int frames;
+    int engine_frames[EngineCount];
     engine_start(1'b1, 4);
-    void'(load_decode_cases_flagged("decode_3000.txt"));
+    first_event = engine_events.size();
+    frames = load_decode_cases_flagged("decode_3000.txt");
     run_decode_cases_flagged(0.6, 1.3);
     engine_finish(60_000_000);
     cover_collect();
     cover_report('0);
+
+    // frames per list engine, from the starts that the engine probes saw
+    foreach (engine_frames[e]) engine_frames[e] = 0;
+    for (int i = first_event; i < engine_events.size(); i++) begin
+      if (engine_events[i].kind == EngineStart) engine_frames[engine_events[i].engine]++;
+    end
+    expect_equal("engine probes attached", engine_probes, EngineCount);
+    foreach (engine_frames[e]) begin
+      note($sformatf("list engine %0d decoded %0d of %0d frames", e, engine_frames[e], frames));
+      if (EngineCount > 1) begin
+        expect_true($sformatf("list engine %0d decoded at least a third of the frames (%0d of %0d)",
+                              e, engine_frames[e], frames), 3 * engine_frames[e] >= frames);
+      end
+    end
+    expect_equal("frames decoded over all list engines", engine_frames.sum(), frames);
   endtask
 
   task automatic test_decode_l1();

@@ -5,10 +5,63 @@
   } filled_event_t;
 
   filled_event_t e2_filled[$];
+  filled_event_t e2_built[$];
 
   always @(posedge clk) begin
     if (rst_n && u_dut.rrec_srch_filled_valid && u_dut.srch_rrec_filled_ready) begin
       e2_filled.push_back(filled_event_t'{int'(u_dut.rrec_srch_filled.tag), cycle});
+    end
+    if (rst_n && u_dut.cons_srch_built_valid && u_dut.srch_cons_built_ready) begin
+      e2_built.push_back(filled_event_t'{int'(u_dut.cons_srch_built.tag), cycle});
+    end
+  end
+
+  // cycles in which an ENCODE job holds gal_cons, from its mask request to its last mask beat,
+  // while every list engine is idle with a build of one of its pairs offered or taken
+  logic e2_enc_hold;
+  logic [EngineCount-1:0] e2_running;
+  logic [SrchPairs-1:0] e2_build_due;
+  int e2_cons_waits;
+  int e2_cons_wait_cycles;
+  int e2_enc_hold_cycles;
+  int e2_build_wait_cycles;
+  bit e2_cons_waiting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e2_enc_hold = 1'b0;
+      e2_running = '0;
+      e2_build_due = '0;
+      e2_cons_waiting = 1'b0;
+    end else begin
+      // static variables of the block, so they are set here and not where declared
+      bit all_waiting;
+      bit due;
+      all_waiting = 1'b1;
+      for (int e = 0; e < EngineCount; e++) begin
+        due = 1'b0;
+        for (int b = 0; b < PairsPerEngine; b++) due |= e2_build_due[PairsPerEngine * e + b];
+        all_waiting &= !e2_running[e] && due;
+      end
+      e2_build_wait_cycles += all_waiting;
+      e2_enc_hold_cycles += e2_enc_hold;
+      all_waiting &= e2_enc_hold;
+      if (all_waiting && !e2_cons_waiting) e2_cons_waits++;
+      e2_cons_wait_cycles += all_waiting;
+      e2_cons_waiting = all_waiting;
+
+      if (u_dut.enc_cons_req_valid && u_dut.cons_enc_req_ready) e2_enc_hold = 1'b1;
+      if (u_dut.cons_enc_mask_valid && u_dut.enc_cons_mask_ready && u_dut.cons_enc_mask.last) begin
+        e2_enc_hold = 1'b0;
+      end
+      for (int e = 0; e < EngineCount; e++) begin
+        if (u_dut.srch_tree_start_valid[e] && u_dut.tree_srch_start_ready[e]) e2_running[e] = 1'b1;
+        if (u_dut.tree_srch_end_valid[e]) e2_running[e] = 1'b0;
+      end
+      if (u_dut.srch_cons_build_valid) e2_build_due[u_dut.srch_cons_build.buffer] = 1'b1;
+      if (u_dut.cons_srch_built_valid && u_dut.srch_cons_built_ready) begin
+        e2_build_due[u_dut.cons_srch_built.buffer] = 1'b0;
+      end
     end
   end
 
@@ -33,11 +86,12 @@
   typedef struct {
     int events;
     int filled;
+    int built;
     longint unsigned cycle;
   } e2_mark_t;
 
   function automatic e2_mark_t e2_mark();
-    return e2_mark_t'{engine_events.size(), e2_filled.size(), cycle};
+    return e2_mark_t'{engine_events.size(), e2_filled.size(), e2_built.size(), cycle};
   endfunction
 
   // numbers are 8 bits, so b is older than a when the distance is below half the range
@@ -139,9 +193,15 @@
         end
       end
     end
+    // a number is loaded once its llrs are filled and its schedule is built
     for (int i = mark.filled; i < e2_filled.size(); i++) begin
-      if (e2_filled[i].cycle <= last_cycle && !e2_start_cycle.exists(e2_filled[i].tag) &&
-          !e2_verdict_cycle.exists(e2_filled[i].tag)) begin
+      bit built = 1'b0;
+      int tag = e2_filled[i].tag;
+      if (e2_filled[i].cycle > last_cycle) continue;
+      for (int j = mark.built; j < e2_built.size(); j++) begin
+        built |= e2_built[j].tag == tag && e2_built[j].cycle <= last_cycle;
+      end
+      if (built && !e2_start_cycle.exists(tag) && !e2_verdict_cycle.exists(tag)) begin
         e2_loaded_idle = 1'b1;
       end
     end
@@ -154,6 +214,30 @@
       if (!e2_start_cycle.exists((tag - 1) & 255)) first_tag = tag;
     end
     return first_tag;
+  endfunction
+
+  // runs of a full verdict store since a mark in which the number after the eight held is one
+  // of the job's own, so that hypothesis could not be assigned until an entry left
+  function automatic int e2_held_ninth(string who, e2_mark_t mark, int first_tag, int hyp_count);
+    int held = 0;
+    foreach (store_full_spans[i]) begin
+      store_full_t span = store_full_spans[i];
+      int ninth = (span.oldest_tag + int'(VerdictSlots)) & 255;
+      if (span.first_cycle < mark.cycle || first_tag < 0) continue;
+      if (tag_distance(span.oldest_tag, first_tag) >= hyp_count) continue;
+      if (tag_distance(ninth, first_tag) >= hyp_count) continue;
+      expect_equal($sformatf("%s: number assigned after the full store from %0d to %0d", who,
+                             span.first_cycle, span.last_cycle), span.next_tag, ninth);
+      expect_true($sformatf("%s: number %0d assigned at %0d, after the store was full up to %0d",
+                            who, ninth, span.next_cycle, span.last_cycle),
+                  span.next_cycle > span.last_cycle);
+      note($sformatf("%s: store full from %0d to %0d with numbers %0d to %0d, %0d verdicts in, number %0d held until %0d",
+                     who, span.first_cycle, span.last_cycle, span.oldest_tag,
+                     (span.oldest_tag + int'(VerdictSlots) - 1) & 255, span.verdicts_in, ninth,
+                     span.next_cycle));
+      held++;
+    end
+    return held;
   endfunction
 
   // handshakes of a window, one line each, with +VERBOSE
@@ -360,9 +444,12 @@
 
   task automatic test_engine2_hit_order();
     int early_hits = 0;
-    int full_store = 0;
+    int held_rounds = 0;
     int max_seen = 0;
     e2_start(1'b0);
+    if (EngineCount > 1) begin
+      expect_equal("verdict store probes attached", store_probes, 1);
+    end
     for (int round = 0; round < 6; round++) begin
       job_t job;
       cand_t cands[$];
@@ -397,20 +484,44 @@
                        who, e2_starts, e2_engine_mask, e2_verdicts_early, e2_hits_early,
                        e2_outstanding_max));
         early_hits += e2_hits_early;
-        if (e2_outstanding_max >= int'(VerdictSlots)) full_store++;
         if (e2_outstanding_max > max_seen) max_seen = e2_outstanding_max;
+        begin
+          int hyp_cand[$];
+          e2_hyp_cands(cands, param, hyp_cand);
+          held_rounds += e2_held_ninth(who, mark, e2_first_tag(), hyp_cand.size()) > 0;
+        end
       end
     end
     e2_reached("a later candidate's hit decided while an earlier decode runs", early_hits > 0);
-    e2_reached($sformatf("%0d numbers outstanding (at most %0d seen)", VerdictSlots, max_seen),
-               full_store > 0);
+    expect_equal("cycles with a full verdict store and room given", store_probe_faults, 0);
+    e2_reached($sformatf("a ninth number held back by %0d entries in use in the verdict store (%0d rounds, at most %0d numbers outstanding at the ports)",
+                         VerdictSlots, held_rounds, max_seen), held_rounds > 0);
     expect_idle(5000);
   endtask
+
+  // blends of a twin codeword with a codeword of one size, in percent of the differing LLRs
+  // that favour the second codeword
+  localparam int TwinDraws = 48;
+  localparam int TwinShares[3] = '{60, 70, 55};
+
+  // a planted codeword of the twin's size and level under one of the job's RNTIs
+  function automatic int twin_other(dec_case_t twin, srch_param_t param);
+    foreach (srch_dci[i]) begin
+      if (srch_dci[i].a != twin.a || srch_dci[i].e != twin.e) continue;
+      for (int r = 0; r < param.rnti_count; r++) begin
+        if (srch_dci_rnti(i) == param.rnti[r]) return i;
+      end
+    end
+    return -1;
+  endfunction
 
   // both sizes of one candidate, and nested candidates whose decodes finish out of order
   task automatic test_engine2_two_sizes();
     dec_case_t twins[$];
     int split_pairs = 0;
+    int split_ties = 0;
+    int split_second = 0;
+    int split_first = 0;
     int ties = 0;
     int unequal = 0;
     int nested_early = 0;
@@ -419,43 +530,120 @@
     twins = dec_cases;
     expect_true("twin cases come in pairs", twins.size() >= 2 && twins.size() % 2 == 0);
 
-    // both sizes pass, at 20 dB and at 0 dB. One codeword serves both sizes, so their metrics
-    // tie and the first size must be chosen.
+    // both sizes pass. The twin codeword at 20 dB gives both sizes the same path and metric, so
+    // the first size must be written. A decoded twin always ties, so a strict winner needs a
+    // second codeword that passes at one size only: where the two codewords differ, a share of
+    // the LLRs favours that codeword and the rest the twin, weakly, so that one size decodes each
+    // and the size of the other codeword has the lower metric.
     for (int pair = 0; pair + 1 < twins.size(); pair += 2) begin
-      for (int snr = 0; snr < 2; snr++) begin
+      for (int kind = 0; kind < 3; kind++) begin
         region_t region = region_noise(32);
         cand_t cands[$];
         srch_param_t param;
         dec_expect_t verdict[2];
         e2_mark_t mark;
         job_t job;
-        string who = $sformatf("sizes %0d and %0d at %0d dB", twins[pair].a, twins[pair + 1].a,
-                               snr == 0 ? 20 : 0);
+        int index;
+        int winner;
+        int other = -1;
+        int draws = 0;
+        bit drawn = 1'b0;
+        string who;
         cands.push_back(cand_t'{16, 16});
-        region_plant(region, 16, 16, twins[pair].code, snr == 0 ? 20.0 : 0.0);
         param = srch_param(twins[pair].a, twins[pair + 1].a, 3, twins[pair].rnti_count,
                            twins[pair].rnti);
+        if (kind == 0) begin
+          who = $sformatf("sizes %0d and %0d, twin at 20 dB", twins[pair].a, twins[pair + 1].a);
+          region_plant(region, 16, 16, twins[pair].code, 20.0);
+          for (int s = 0; s < 2; s++) begin
+            verdict[s] = srch_verdict(region, cands[0], twins[pair + s].a, param);
+          end
+        end else begin
+          other = twin_other(twins[pair + 2 - kind], param);
+          who = $sformatf("sizes %0d and %0d, twin blended with a size %0d codeword",
+                          twins[pair].a, twins[pair + 1].a, twins[pair + 2 - kind].a);
+          while (other >= 0 && !drawn && draws < TwinDraws) begin
+            int share = TwinShares[draws % $size(TwinShares)];
+            int faint = 1 + (draws / $size(TwinShares)) % 4;
+            for (int i = 0; i < CceLlrs * 16; i++) begin
+              bit bit_twin = twins[pair].code[i];
+              bit bit_other = srch_dci[other].code[i];
+              bit bit_used = bit_twin;
+              int magnitude = 20;
+              if (bit_twin != bit_other) begin
+                bit_used = urange(1, 100) <= share ? bit_other : bit_twin;
+                magnitude = faint;
+              end
+              region_put(region_llr_addr(region, 16, i), byte'(bit_used ? -magnitude : magnitude));
+            end
+            for (int s = 0; s < 2; s++) begin
+              verdict[s] = srch_verdict(region, cands[0], twins[pair + s].a, param);
+            end
+            draws++;
+            drawn = verdict[0].hit && verdict[1].hit &&
+                (kind == 1 ? verdict[1].abs_metric < verdict[0].abs_metric :
+                             verdict[0].abs_metric < verdict[1].abs_metric);
+          end
+          expect_true($sformatf("%s: a codeword of that size only under one of its RNTIs", who),
+                      other >= 0);
+
+          // some blends leave one size without a hit in every draw, and that job is left out
+          if (!drawn) begin
+            note($sformatf("%s: no blend of %0d passes both sizes with that size lower, left out",
+                           who, draws));
+            continue;
+          end
+        end
         for (int s = 0; s < 2; s++) begin
-          verdict[s] = srch_verdict(region, cands[0], twins[pair + s].a, param);
           expect_true($sformatf("%s: size %0d passes in the model", who, twins[pair + s].a),
                       verdict[s].hit);
         end
-        ties += verdict[0].abs_metric == verdict[1].abs_metric;
-        unequal += verdict[0].abs_metric != verdict[1].abs_metric;
-        note($sformatf("%s: metrics %0d and %0d", who, verdict[0].abs_metric,
-                       verdict[1].abs_metric));
+        winner = (verdict[1].hit && (!verdict[0].hit ||
+                                     verdict[1].abs_metric < verdict[0].abs_metric)) ? 1 : 0;
+        note($sformatf("%s: metrics %0d and %0d in the model after %0d draws, size %0d chosen",
+                       who, verdict[0].abs_metric, verdict[1].abs_metric, draws,
+                       twins[pair + winner].a));
         mark = e2_mark();
         submit_search(pair / 2 % RingCount, region, cands, param, job);
         expect_equal({who, ": reference hits"}, srch_hits[job.case_index].size(), 1);
         host_drain(200_000);
         expect_equal({who, ": completions of the search"}, cpl_count(job.tag), 1);
         e2_check_hit_order(who, job, cands, param, mark, 1'b1);
-        if (e2_probed() && e2_engine_mask == 3) split_pairs++;
+
+        // the record written is the one of the chosen size, with that size's metric
+        index = cpl_index(job.tag);
+        if (index >= 0 && cpl_seen[index].hit_count == 1) begin
+          gal_hit_t hit = hit_load(job.data_lo);
+          expect_equal({who, ": size of the hit written"}, hit.a_len, twins[pair + winner].a);
+          expect_equal({who, ": metric of the hit written"}, hit.abs_metric,
+                       verdict[winner].abs_metric);
+        end else begin
+          fail({who, ": no single hit record written"});
+        end
+
+        // the two numbers of the candidate on different engines
+        if (e2_probed() && verdict[0].hit && verdict[1].hit) begin
+          int first_tag = e2_first_tag();
+          int second_tag = (first_tag + 1) & 255;
+          if (first_tag >= 0 && e2_start_engine.exists(second_tag) &&
+              e2_start_engine[first_tag] != e2_start_engine[second_tag]) begin
+            if (verdict[0].abs_metric == verdict[1].abs_metric) split_ties++;
+            else if (winner == 1) split_second++;
+            else split_first++;
+          end
+        end
+        ties += verdict[0].hit && verdict[1].hit && verdict[0].abs_metric == verdict[1].abs_metric;
+        unequal += verdict[0].hit && verdict[1].hit && verdict[0].abs_metric != verdict[1].abs_metric;
       end
     end
-    expect_true($sformatf("twin metrics tie in %0d jobs, so the first size is chosen", ties),
-                ties > 0);
-    note($sformatf("twin metrics differ in %0d jobs", unequal));
+    expect_true($sformatf("both sizes pass with equal metrics in %0d jobs", ties), ties > 0);
+    expect_true($sformatf("both sizes pass with unequal metrics in %0d jobs", unequal), unequal > 0);
+    e2_reached($sformatf("both sizes passing on different engines with equal metrics (%0d jobs)",
+                         split_ties), split_ties > 0);
+    e2_reached($sformatf("both sizes passing on different engines, the second size's metric lower (%0d jobs)",
+                         split_second), split_second > 0);
+    e2_reached($sformatf("both sizes passing on different engines, the first size's metric lower (%0d jobs)",
+                         split_first), split_first > 0);
 
     // one size passes
     for (int round = 0; round < 4; round++) begin
@@ -540,6 +728,7 @@
       int first = cpl_seen.size();
       int index;
       int ring = 2;
+      int fail_cand = -1;
       string who = $sformatf("%s round %0d", gather_error ? "gather error" : "abort", round);
       if (round >= 2) bus_random();
       wait_cycles(20);
@@ -560,6 +749,16 @@
         err_add_range(region.base + addr_t'(4 * CceBytes), AxiBeatBytes, 1'b0,
                       round == 1 ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
         param = srch_param(8, 140, 3, RntiMax, e2_rnti());
+        begin
+          int hyp_cand[$];
+          e2_hyp_cands(cands, param, hyp_cand);
+          foreach (hyp_cand[k]) begin
+            cand_t cand = cands[hyp_cand[k]];
+            if (fail_cand < 0 && cand.start <= 4 && cand.start + cand.agg_level > 4) begin
+              fail_cand = hyp_cand[k];
+            end
+          end
+        end
         submit_search(ring, region, cands, param, job);
         job_table[job_key(job.ring, job.slot)].status = STATUS_BUS_ERR;
         job_table[job_key(job.ring, job.slot)].hits = ExpectAny;
@@ -599,7 +798,24 @@
       index = cpl_index(job.tag);
       expect_equal($sformatf("%s: completions of the search", who), cpl_count(job.tag), 1);
       expect_equal($sformatf("%s: completions", who), cpl_seen.size(), first + 1);
-      if (gather_error) expect_true($sformatf("%s: error response given", who), rd_err_cycle != 0);
+      if (gather_error) begin
+        int written;
+        expect_true($sformatf("%s: error response given", who), rd_err_cycle != 0);
+
+        // the records are a prefix of the reference, all of candidates before the failing one
+        written = stop_hits_written(who, job, srch_hits[job.case_index], cands.size(),
+                                    cpl_write_cycle(first, job.submit_cycle));
+        expect_true($sformatf("%s: candidate %0d gathers the failing block", who, fail_cand),
+                    fail_cand > 0);
+        for (int h = 0; h < written; h++) begin
+          gal_hit_t seen = hit_load(job.data_lo + addr_t'(h * HitBytes));
+          expect_true($sformatf("%s: hit %0d of candidate %0d, the error was on candidate %0d",
+                                who, h, seen.cand_index, fail_cand),
+                      int'(seen.cand_index) < fail_cand);
+        end
+        note($sformatf("%s: %0d hit records written ahead of failing candidate %0d", who, written,
+                       fail_cand));
+      end
       expect_equal($sformatf("%s: hit writes issued after the stop", who),
                    hit_writes_after(job.data_lo, cands.size() * HitBytes, stop_cycle + 16), 0);
 
@@ -717,6 +933,8 @@
     expect_idle(5000);
   endtask
 
+  localparam int MixedEncodes = 6;
+
   // list sizes per job, a DECODE behind a SEARCH, and ENCODE jobs beside a search of many codes
   task automatic test_engine2_mixed_jobs();
     int list_order[4] = '{3, 0, 2, 1};
@@ -786,8 +1004,9 @@
                    cpl_seen.size(), first + 4);
     end
 
-    // every hypothesis of this search needs a build of its own code, and the encodes ask
-    // gal_cons for masks while the engines wait for them
+    // every hypothesis of this search needs a build of its own code. Encodes are queued on two
+    // rings around the search's start, so that their mask requests keep gal_cons while both
+    // engines wait for builds, however short a build is
     for (int round = 0; round < 2; round++) begin
       job_t job;
       job_t encodes[$];
@@ -795,6 +1014,10 @@
       cand_t cands[$];
       srch_param_t param;
       int first = cpl_seen.size();
+      int waits = e2_cons_waits;
+      int waited = e2_cons_wait_cycles;
+      int held = e2_enc_hold_cycles;
+      int idle = e2_build_wait_cycles;
       for (int c = 0; c < 10; c++) begin
         int level = 1 << (c % 5);
         cands.push_back(cand_t'{(c * 5) % (48 - level + 1), level});
@@ -802,15 +1025,24 @@
       void'(srch_plant(region, cands[4], 41, 6.0));
       void'(srch_plant(region, cands[7], 70, 6.0));
       param = srch_param(41, 70, 3 - round, RntiMax, e2_rnti());
-      submit_search(0, region, cands, param, job);
-      for (int e = 0; e < 3; e++) begin
+      for (int e = 0; e < MixedEncodes; e++) begin
         job_t encode;
-        submit_encode_at(2 + e % 2, enc_cases[(3 * round + e) % enc_cases.size()], 1'b0, encode);
+        if (e == 2) submit_search(0, region, cands, param, job);
+        submit_encode_at(2 + e % 2, enc_cases[(MixedEncodes * round + e) % enc_cases.size()], 1'b0,
+                         encode);
         encodes.push_back(encode);
       end
       host_drain(800_000);
+      waits = e2_cons_waits - waits;
+      waited = e2_cons_wait_cycles - waited;
+      held = e2_enc_hold_cycles - held;
+      idle = e2_build_wait_cycles - idle;
+      note($sformatf("search beside encodes, round %0d: %0d times (%0d cycles) every engine idle with a build due while an encode held gal_cons, %0d cycles with every engine idle and a build due, %0d cycles of encodes holding gal_cons",
+                     round, waits, waited, idle, held));
+      e2_reached($sformatf("search beside encodes, round %0d: both engines waiting for builds while an encode holds gal_cons",
+                           round), waits > 0);
       expect_equal($sformatf("search beside encodes, round %0d: completions", round),
-                   cpl_seen.size(), first + 4);
+                   cpl_seen.size(), first + MixedEncodes + 1);
       expect_equal($sformatf("search beside encodes, round %0d: completions of the search", round),
                    cpl_count(job.tag), 1);
       foreach (encodes[e]) begin

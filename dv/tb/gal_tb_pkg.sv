@@ -205,6 +205,21 @@ package gal_tb_pkg;
   engine_event_t engine_events[$];
   int engine_probes;
 
+  // runs of cycles with every verdict store entry in use, recorded by gal_tb_store_probe
+  typedef struct {
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    int oldest_tag;
+    int job;
+    int verdicts_in;
+    int next_tag;
+    longint unsigned next_cycle;
+  } store_full_t;
+
+  store_full_t store_full_spans[$];
+  int store_probes;
+  int store_probe_faults;
+
   function automatic void fail(string msg);
     error_count++;
     $display("[%0d] ERROR %s", cycle, msg);

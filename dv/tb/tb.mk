@@ -2,8 +2,8 @@ TB_DIR := $(BUILD)/tb
 TB_OBJ := $(TB_DIR)/obj
 TB_BIN := $(TB_OBJ)/Vgal_tb
 TB_CASES := $(TB_DIR)/cases
-TB_SRC := dv/tb/gal_tb_pkg.sv dv/tb/gal_tb_engine_probe.sv dv/tb/gal_tb_axi_mem.sv dv/tb/gal_tb_axi_mon.sv dv/tb/gal_tb_cover.sv \
-	dv/tb/gal_tb.sv
+TB_SRC := dv/tb/gal_tb_pkg.sv dv/tb/gal_tb_engine_probe.sv dv/tb/gal_tb_store_probe.sv \
+	dv/tb/gal_tb_axi_mem.sv dv/tb/gal_tb_axi_mon.sv dv/tb/gal_tb_cover.sv dv/tb/gal_tb.sv
 TB_INC := $(wildcard dv/tb/*.svh) dv/model/gal_model_dpi.svh
 TB_CHK := $(sort $(wildcard dv/chk/*.sv))
 TB_C := $(filter-out dv/model/tools/%,$(sort $(wildcard dv/model/*.c)))
