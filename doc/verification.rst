@@ -357,18 +357,32 @@ search tests.
    * - ``engine2_hit_order``
      - hits are written in candidate order with verdicts that return out of
        order, with a DCI whose hit waits in the store behind a long decode on
-       the other list engine, and with a full store
+       the other list engine, and with a full store. A probe bound into
+       ``gal_srch_store`` records every run of cycles in which all 8 entries
+       hold a number. At least one run must hold 8 numbers of the job with a
+       ninth hypothesis of the same job still to come, and the first number
+       assigned after the run must be that ninth one
    * - ``engine2_two_sizes``
-     - the two sizes of one candidate decoded on different list engines give
-       the hit of the better size when both pass and of the passing size when
-       one does, and nested duplicates decoded out of order are dropped as
-       with one list engine
+     - both sizes of one candidate pass in one job and are decoded on
+       different list engines, in three jobs for each twin pair of codewords.
+       The twin codeword at 20 dB gives both sizes the same metric, so the
+       first size is written. The twin blended with a codeword that passes at
+       only one size (the differing LLRs weak, most of them favouring that
+       codeword) gives that size the strictly lower absolute metric in the
+       model, once for the second size and once for the first. Each of the
+       three cases must be reached on different list engines, and the size
+       and metric of the record written must be those of the model's lower
+       metric. One size passing gives the hit of that size, and nested
+       duplicates decoded out of order are dropped as with one list engine
    * - ``engine2_stop``
      - an abort and a gather bus error with both list engines running, with a
-       later hit waiting in the store and with a pair loaded and not started,
-       give no hit record after the stop, records that are a prefix of the
-       reference in candidate order, exactly one completion with the count of
-       records written, and no stale hit in the next job
+       later hit waiting in the store and with a pair loaded (filled by
+       gal_rrec and built by gal_cons) and not started, give no hit record
+       after the stop, records that are a prefix of the reference in
+       candidate order, exactly one completion with the count of records
+       written, and no stale hit in the next job. After a gather error every
+       record written belongs to a candidate before the first one whose
+       gather reads the failing block
    * - ``engine2_stop_random``
      - 26 searches of mixed levels, one or two sizes, nested candidates and
        random memory latency, each run clean, then stopped at a random point
@@ -385,9 +399,13 @@ search tests.
        after it, and an access in the first cycle after the reset behaves as
        in ``reset_first_access``
    * - ``engine2_mixed_jobs``
-     - a DECODE job after a SEARCH, L changing between jobs and an ENCODE job
-       that takes gal_cons while both list engines wait for builds complete
-       exactly and in order
+     - a DECODE job after a SEARCH and L changing between jobs complete
+       exactly and in order. Six ENCODE jobs on two rings are queued around
+       a search whose hypotheses need builds of their own, and in each of
+       the two rounds a cycle must be seen in which an encode holds gal_cons
+       (from its mask request to its last mask beat) while both list engines
+       are idle with a build of one of their pairs offered or taken and not
+       answered. Every job's output must be exact
 
 Measurements
 ~~~~~~~~~~~~
@@ -423,6 +441,10 @@ except ``search_schedule_reuse``, which sets no bound.
    * - schedule rebuilds and schedule waits in a two-size search
      - counted and reported
      - ``test-top`` (``search_schedule_reuse``)
+   * - DECODE frames of the 3,000-frame run decoded by each list engine,
+       counted from the starts at each gal_engine
+     - at least a third of the frames on each list engine
+     - ``test-top-3000`` (``decode_3000``)
 
 The targets of one list engine also hold at two: a decode of the benchmark
 code in at most 1,300 cycles, the search benchmark in at most 36,000

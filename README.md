@@ -132,7 +132,7 @@ stages still run.
 | `formal` | the SymbiYosys proofs of `dv/formal/README.md`; a proof listed in `dv/formal/known_failures.txt` is reported but does not fail the run |
 | `mutants`, `mutants-eqy` | the rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit's test, and the equivalence proofs of the rows that survive |
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
-| `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold |
+| `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold, with the frames each list engine decoded; it fails unless each list engine decoded at least a third of them |
 | `test-top-noise [NOISE_FRAMES=<n>]` | the top-level noise-time test with 200 noise frames per level unless given |
 | `test-top-search-engines [BENCH_RESEED=<n>]` | `search_bench` at threshold 0 in this build and in the build `engine1` (built in `build/builds/engine1`), with each benchmark run's stimulus drawn from `BENCH_RESEED` so that both builds run the same benchmark. It fails unless this build takes at most 60% of the one-engine cycles with both memory models and every planted DCI is found in both. It is not part of `test` or CI |
 | `synth [SYNTH_TOP=<module>] [LAYOUT_BUILD=<build>] [SYNTH_STAGES=0]` | synthesis and pre-placement timing at the slow corner of the whole design, of one unit or of one of gal_enc's parts, at full size or at a layout build, with slack, cells and area per unit and the list-step loop stage by stage unless `SYNTH_STAGES=0` |
@@ -367,23 +367,20 @@ and `dv/formal/known_failures.txt`.
   within 5 cycles of an abort, and it takes at least 6), which a pipeline
   change could break. The assertion `event_queue_room` of gal_enc_chk fails
   on a push into a full queue in the gal_enc and top-level tests.
-- Gaps in the two-engine tests, found by reading the tests and checkers and
-  not yet closed. `engine2_hit_order` infers a full verdict store from the
-  handshakes and does not show that a ninth hypothesis was held back by it.
-  `engine2_two_sizes` requires the two sizes on different list engines over
-  all its rounds together, so the case of both sizes passing on different
-  engines is not required. `engine2_stop` counts a pair as loaded from
-  gal_rrec's filled handshake alone, without its built schedule, and its
-  gather-error rounds do not check that the hits written belong only to
-  candidates before the failing one (`engine2_stop_random` does).
-  `engine2_mixed_jobs` does not show that both list engines were waiting for
-  builds when the ENCODE job took gal_cons, and the 3,000-frame run does
-  not report how many frames each list engine decoded. The gal_srch unit
-  test refills no pair before its verdict (0 of 2 in every seed), so that
-  path is tested only at the top level. The verdict store proofs have no
-  cover for a committed verdict withdrawn by a stop, for a younger verdict
-  waiting behind an older one and then committed, or for verdicts of both
-  list engines in one cycle.
+- Gaps in the two-engine tests. The gal_srch unit test refills no pair
+  before its verdict (0 of 2 in every seed), so that path is tested only at
+  the top level. The verdict store proofs have no cover for a committed
+  verdict withdrawn by a stop, for a younger verdict waiting behind an older
+  one and then committed, or for verdicts of both list engines in one cycle.
+  The gather-error rounds of `engine2_stop` take the error while the first
+  candidate is undecided, so they write no hit record, and their check that
+  every record belongs to a candidate before the failing one has nothing to
+  check in those runs. A twin codeword gives both sizes the same metric
+  under any noise, so the strict winners of `engine2_two_sizes` come from
+  LLRs that blend the twin with a codeword of one size, not from channel
+  noise, and a twin pair whose blends never pass both sizes is left out of
+  that case. The verdict store probe binds into `gal_srch_store`, so a
+  build whose gal_srch is a netlist runs without it.
 - The pair index ports between gal_cons, gal_engine, gal_crc and gal_top are
   written as two bits and gal_cons splits a pair number into engine and
   pair by bit position, which holds only for two pairs per list engine, and
