@@ -364,12 +364,13 @@ search tests.
        assigned after the run must be that ninth one
    * - ``engine2_two_sizes``
      - both sizes of one candidate pass in one job and are decoded on
-       different list engines, in three jobs for each twin pair of codewords.
-       The twin codeword at 20 dB gives both sizes the same metric, so the
-       first size is written. The twin blended with a codeword that passes at
-       only one size (the differing LLRs weak, most of them favouring that
-       codeword) gives that size the strictly lower absolute metric in the
-       model, once for the second size and once for the first. Each of the
+       different list engines, in up to three jobs for each twin pair of
+       codewords. The twin codeword at 20 dB gives both sizes the same
+       metric, so the first size is written. The twin blended with a codeword
+       that passes at only one size (the differing LLRs weak, most of them
+       favouring that codeword) gives that size the strictly lower absolute
+       metric in the model, once for the second size and once for the first,
+       and a blend that finds no such draw in 48 is left out. Each of the
        three cases must be reached on different list engines, and the size
        and metric of the record written must be those of the model's lower
        metric. One size passing gives the hit of that size, and nested

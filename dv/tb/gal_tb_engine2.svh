@@ -704,9 +704,11 @@
         end
       end
     end
-    e2_reached("the two sizes of a candidate on different engines", split_pairs > 0);
+    e2_reached("one size passing, the two sizes on different engines", split_pairs > 0);
     e2_reached("the AL16 candidate's verdict ahead of the nested AL8 one's", nested_early > 0);
-    note($sformatf("%0d jobs with both engines used, %0d nested rounds out of order",
+    note($sformatf("both sizes passing on different engines: %0d jobs with equal metrics, %0d with the second size lower, %0d with the first lower",
+                   split_ties, split_second, split_first));
+    note($sformatf("%0d jobs of one passing size with both engines used, %0d nested rounds out of order",
                    split_pairs, nested_early));
     expect_idle(5000);
   endtask
@@ -788,9 +790,9 @@
       // the state of the engines when the stop was taken
       e2_scan(mark, stop_cycle, 1'b0);
       situation = e2_probed() && e2_busy_mask == 3 && e2_hit_waiting && e2_loaded_idle;
-      note($sformatf("%s: stop at %0d, engines busy 0x%0h, hit waiting %0d, a number filled and not started %0d",
+      note($sformatf("%s: stop at %0d, engines busy 0x%0h, hit waiting %0d, a number filled, built and not started %0d",
                      who, stop_cycle, e2_busy_mask, e2_hit_waiting, e2_loaded_idle));
-      e2_reached({who, ": both engines running, a later hit waiting and a pair filled"}, situation);
+      e2_reached({who, ": both engines running, a later hit waiting and a pair loaded"}, situation);
 
       host_drain(400_000);
       err_clear();
