@@ -5,7 +5,8 @@ The architecture was reviewed before design work by engineers who had only the
 requirements and the plan. Each finding below came with a concrete failing
 case, and the plan was changed before any RTL was written. A second reading of
 the plan added the findings marked SR, and the findings marked E were raised
-on the plan for the second list engine. The last column names the test or
+on the plan for the second list engine. DR17 was raised on the plan for the
+schedule build rate. The last column names the test or
 run that covers the finding, or says plainly that none exists yet or that it
 has not been run.
 
@@ -326,3 +327,16 @@ has not been run.
      - ``make formal`` (srch:held, srch:buffers, srch:writes and
        srch_store:order, whose harnesses take an abort in any cycle), and
        ``make test-top`` (engine2_stop_random). All pass.
+   * - DR17
+     - At the start of a search all four buffer pairs are free, so four
+       hypotheses are assigned within a few cycles. The third waits for two
+       whole gathers on the one gather stream before its own starts (at
+       least 56 cycles at level 4), so a budget of the gather's beats plus
+       40 cycles timed from assignment cannot hold at any build rate.
+     - medium
+     - The front-end budget is timed from the cycle gal_dma takes the
+       hypothesis's gather, and the wait from assignment to that cycle is
+       reported per level beside it. gal_cons answers a build within 40
+       cycles of taking it and takes one at least every 24 cycles (E7).
+     - ``make test-top`` (front_end_time in both builds, with the wait
+       from assignment reported per level) and ``make test-cons``.
