@@ -295,20 +295,24 @@ and `dv/formal/known_failures.txt`.
   `engine1` has no such wait.
 - `top.front_end_time` (listed) misses its budget of the gather's beats plus
   40 cycles, from the cycle gal_dma takes the hypothesis's gather request to
-  its pair loaded, in both builds. A hypothesis whose pair must rebuild its
-  schedule waits for a build of about 109 cycles, longer than the whole
-  budget at levels 4 and 8, and in the benchmark's shuffled mix of three
-  codes about two of three hypotheses rebuild. With two list engines the
-  four pairs' builds also queue behind one another in gal_cons. The wait
-  from assignment to the gather taken is short (means of 3.5, 1.2 and 2.1
-  cycles at two list engines, none at one). Two attempts were made: the
-  choice of the pair whose built code matches, and the engine choice that
-  counts only hypotheses loaded or running with the refill of an ended pair
-  ahead of its verdict. The best figures are those of the results table.
-  The run with the random memory model is reported and not checked, because
-  the budget counts one gather beat a cycle, which that model does not
-  deliver. Meeting the budget would take a faster or second schedule build
-  in gal_cons, which this design does not have.
+  its pair loaded, on one hypothesis at level 4 and one at level 16 in the
+  shipped build. Both are built within 35 cycles of their gather being
+  taken, and their fills end late because the gather is taken while the
+  gather of the hypothesis before them still streams to gal_rrec. gal_dma
+  takes a gather as soon as the previous one has issued its last read
+  address, and those reads are held back only by the free pages of the read
+  buffer, so this happens up to about 60 cycles before the previous
+  gather's last beat. gal_rrec fills one pair at a time from the one LLR
+  stream, and the read channel carries one beat a cycle, so the beats of a
+  gather cannot arrive before those of the gather ahead of it. The budget
+  counts that wait from the cycle the gather is taken, and no change to the
+  fill path removes it. gal_rrec also spends 5 cycles between two fills
+  (flush, drain, the filled and fill handshakes and the clear), while the
+  first beat of the next gather waits at its input, which is within the
+  slack. The run with the random memory model is reported and not checked,
+  because the budget counts one gather beat a cycle, which that model does
+  not deliver. The figures of the build `engine1` in the results table
+  predate the overlapped schedule build of gal_cons.
 - Line and branch coverage merge the generate copies of the two list
   engines, and of the pairs in gal_rrec and gal_cons, so those figures
   cannot show that list engine 1 ran. The cover points of `engine_cg` (a
