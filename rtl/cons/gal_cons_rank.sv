@@ -114,6 +114,7 @@ module gal_cons_rank
 
   // walk pipeline, stage s holds the row issued s cycles earlier
   logic [WalkRowW-1:0] walk_row_q;
+  logic [WalkRowW-1:0] walk_last_q;
   logic walk_issue_q;
   logic [WalkStages:1] walk_valid;
   logic [WalkLanes-1:0][PosW-1:0] walk_pos_s1;
@@ -235,18 +236,19 @@ module gal_cons_rank
     return level[0];
   endfunction
 
-  // table of N starts at row N / 64, and N = 32 at row 0
+  // table of N starts at row N / 64, and N = 32 at row 0. the walk counts table rows from the
+  // start, so the table select comes straight from a flop
   always_comb begin
     walk_base = '0;
     walk_last = '0;
-    if (n_log2_q > LogNW'(LogNMin)) begin
-      walk_base = WalkRowW'(1) << (n_log2_q - LogNW'(LogNMin + 1));
-      walk_last = walk_base - WalkRowW'(1);
+    if (start_n_log2 > LogNW'(LogNMin)) begin
+      walk_base = WalkRowW'(1) << (start_n_log2 - LogNW'(LogNMin + 1));
+      walk_last = (walk_base << 1) - WalkRowW'(1);
     end
   end
 
   gal_cons_rel_rom u_rom (
-      .walk_row   (walk_base | walk_row_q),
+      .walk_row   (walk_row_q),
       .walk_pos   (rom_walk_pos),
       .walk_index (rom_walk_index),
       .rank_row   (pass_beat_q),
@@ -273,6 +275,7 @@ module gal_cons_rank
       setup_q <= 1'b0;
       walk_issue_q <= 1'b0;
       walk_row_q <= '0;
+      walk_last_q <= '0;
       pass_issue_q <= 1'b0;
       pass_beat_q <= '0;
     end else begin
@@ -286,7 +289,8 @@ module gal_cons_rank
             pc_count_q <= start_pc_count;
             pc_wm_q <= start_pc_wm;
             setup_q <= 1'b1;
-            walk_row_q <= '0;
+            walk_row_q <= walk_base;
+            walk_last_q <= walk_last;
             walk_issue_q <= 1'b1;
             state_q <= RANK_WALK;
           end
@@ -301,7 +305,7 @@ module gal_cons_rank
           setup_q <= 1'b0;
           if (walk_issue_q) begin
             walk_row_q <= walk_row_q + WalkRowW'(1);
-            if (walk_row_q == walk_last) begin
+            if (walk_row_q == walk_last_q) begin
               walk_issue_q <= 1'b0;
             end
           end
