@@ -714,6 +714,16 @@ held 17.0 GB in detailed routing, so it ran after gal_rrec and not beside it.
 ``make gate-reset UNIT=<module> LAYOUT_BUILD=<build>`` passes on the final
 netlists of all three (``make gate-reset UNIT=gal_srch`` at full size).
 
+The overlapped schedule build of gal_cons has not been laid out. At
+``enc-n128`` it synthesizes to 87,445 cells (gal_cons_rank 30,018,
+gal_cons_pi with its working table 22,751, and 26,466 in gal_cons itself,
+whose banked schedule memory falls under the macro limit there), against
+45,561 for the release 1.1 RTL. That is past the 40,000 cells of one layout
+run. The 64 walk lanes and the interleaver tables do not shrink with N, and
+no existing build brings gal_cons under the limit. A run of ``make pnr
+UNIT=gal_cons`` was started at ``enc-n128`` and stopped in global
+placement. The gal_cons row of the table above is of the release 1.1 RTL.
+
 Earlier runs
 ------------
 

@@ -7,17 +7,19 @@ blind-search jobs, and an uplink control encoder (N up to 1,024), behind
 AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
-Version 1.1. The shipped build decodes two hypotheses of a search at a time
+Version 1.2. The shipped build decodes two hypotheses of a search at a time
 on two identical list engines, and the build `engine1` has one list engine,
-as release 1.0 (tag `v1.0`) has. Every unit is routed on ASAP7 (gal_enc as
-its four parts, without its own 3,652 cells) with no DRC violation and no
-negative slack at either corner, gal_srch, gal_rrec and gal_cons at two list
-engines and the others with the release 1.0 RTL, which the second list engine
-left unchanged. The whole design passes a top-level test on its netlist at
-the build `top-small` with the release 1.0 RTL. The front-end budget per
-hypothesis misses its target in both builds, and in a blind search the list
-engines wait for schedules behind a decode at two list engines, while the
-noise-only decode time sits at its target at level 4 (see the known issues).
+as release 1.0 (tag `v1.0`) has. gal_cons overlaps its schedule builds and
+answers a full build of any code of N = 512 within 33 cycles, so no list
+engine waits for a schedule behind a decode. Every unit except gal_cons's
+new build logic is routed on ASAP7 (gal_enc as its four parts, without its
+own 3,652 cells) with no DRC violation and no negative slack at either
+corner. The whole design passes a gate-level reset check at the build
+`top-small` with two list engines, and a top-level test on its netlist only
+with the release 1.0 RTL. The front-end budget misses its target on one
+hypothesis at level 4 in both builds and one at level 16 at two list
+engines, and the noise-only decode time in a blind search sits at its 45%
+target at level 4 (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -187,17 +189,18 @@ Verification chapter (section CI time) gives the cost of each step.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | decode N=512, K=64, L=8, engine start to verdict | at most 1,300 cycles | 367 cycles, 45 list steps | `test-engine` (bench) |
-| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 440 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 455 from the last LLR beat to the result write, 506 in the completion record (from dispatch), in both builds | `test-top` (decode_latency) |
+| the same decode at the top level, LLRs resident to verdict | at most 1,300 cycles | 369 cycles from gal_rrec's filled handshake to gal_crc's verdict handshake, 384 from the last LLR beat to the result write, 435 in the completion record (from dispatch) | `test-top` (decode_latency) |
 | list-step loop | 6 cycles budgeted | 4 or 5 cycles, 4.86 on average for the SPC steps of the benchmark and about 4.8 for TYPE3 steps | `test-engine` |
-| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (2,119 hits, 881 misses, 34,954 checks), 788 of them decoded with the default abandonment thresholds 0x55005600 | `test-top-3000` |
+| quantized AWGN DECODE frames, RTL against the bit-true model | exact match over 3,000 frames | 3,000 of 3,000 match (34,950 checks), about a quarter of them decoded with the default abandonment thresholds 0x55005600. List engine 0 decoded 1,638 frames and list engine 1 1,362 (each at least a third, checked) | `test-top-3000` |
 | every class at sizes 8, 16 and 32 | reached at L = 1, 2, 4 and 8 | all 108 cells of class x size x L | `coverage` (node_cg) |
-| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 6,412 cycles with memory latency 1, 6,518 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 4,097 and 4,647. Every planted DCI found with its size and RNTI. The build `engine1`: 12,255, 12,696, 6,936 and 7,421 | `test-top` (search_bench, search_bench_default) |
-| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, per list engine from a start to the cycle it can take its next start, against the mean full decode of the same code over both list engines | at most 45% for each list engine | engine 0: 44.8%, 44.2% and 42.3%, engine 1: 45.0%, 41.4% and 42.2% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level, against a full decode of 352.0 cycles, no noise hit, every DCI found. The build `engine1`: 44.9%, 42.8% and 42.2%. Both builds decode the same hypotheses, each in the same cycles. The split of these cycles by cause is in the Verification chapter (section Search noise time) | `test-top-search-noise` |
-| cycles in which a list engine waits for a schedule in that search (idle behind a decode, next hypothesis filled, its schedule not built), per list engine, noise and DCI jobs | none at levels 4, 8 and 16 | 105 cycles on list engine 0 at level 4, 71 and 116 on list engines 0 and 1 at level 8 (fail), none at level 16, all in the first job of each level. A job's first hypothesis on each list engine, which has no decode ahead of it, is not counted. The build `engine1`: none | `test-top-search-noise` |
-| the same two, run in CI (160 hypotheses of each kind per level, the first 160 of the long run) | at most 45%, no schedule wait, each list engine's figure within 2 points of the long run's | engine 0: 43.9%, 42.5% and 42.7%, engine 1: 44.9%, 41.6% and 43.0%, the same schedule waits as the long run (fail). The build `engine1`: 44.4%, 42.0% and 42.9%, no schedule wait. At most 1.7 points from the long run | `test-top` (search_noise_time) |
-| front end of each hypothesis of the search benchmark at threshold 0, from its gather taken by gal_dma to its pair filled and built, memory latency 1 | at most the gather's beats plus 40 cycles | mean 101.1, 121.9 and 139.7, max 218, 260 and 218 cycles at levels 4, 8 and 16, with 12 of 18, 10 of 13 and 2 of 9 hypotheses over (fail). Assignment to the gather taken, reported: mean 3.5, 1.2 and 2.1, max 60, 16 and 16. The build `engine1`: mean 80.9, 99.5 and 123.2, max 124, 114 and 124, with 10, 9 and 0 over, its gathers taken in the cycle of their assignment. With the random memory model, reported and not checked, max 217, 174 and 223 (`engine1`: 124, 165 and 212) | `test-top` (front_end_time) |
-| blind search benchmark at threshold 0, shipped build against the build `engine1`, the same benchmark in both (`BENCH_RESEED=101`) | at most 60% of the one-engine cycles, every DCI found with its size and RNTI in both | 6,350 and 6,510 cycles (memory latency 1 and random memory) against 12,425 and 12,467 in `engine1`, 51.1% and 52.2%. Every planted DCI found in both | `test-top-search-engines` |
-| schedule rebuilds and schedule waits in a two-size search (sizes 40 and 57 at level 4, 16 hypotheses) | reported | 6 rebuilds (answered 109 to 201 cycles after they were taken) and 10 reuses (2 to 38 cycles), no schedule wait. The build `engine1`: 1 rebuild (119 cycles) and 15 reuses (2 cycles), no schedule wait | `test-top` (search_schedule_reuse) |
+| blind search of 40 hypotheses (A=40, L=8, 4 DCI, 36 noise, levels 4, 8, 16) | at most 36,000 cycles, every DCI found | threshold 0: 6,307 cycles with memory latency 1, 6,591 with read latency 4 to 40, write latency 2 to 30, ready 70 to 80% and reordered data. Default threshold: 3,488 and 4,370. Every planted DCI found with its size and RNTI. The build `engine1`: 12,213 and 12,448 at threshold 0 | `test-top` (search_bench, search_bench_default) |
+| noise-only mean decode time in a blind search, RTL, A=40, L=8, one RNTI, default threshold, per list engine from a start to the cycle it can take its next start, against the mean full decode of the same code over both list engines | at most 45% for each list engine | engine 0: 44.6%, 44.0% and 42.3%, engine 1: 45.2% (fail), 41.6% and 42.2% at aggregation levels 4, 8 and 16 (E = 432, 864, 1,728) over 200 hypotheses of each kind per level, no noise hit, every DCI found. Both builds decode the same hypotheses, each in the same cycles, and the split of these cycles by cause is in the Verification chapter (section Search noise time) | `test-top-search-noise` |
+| cycles in which a list engine waits for a schedule in that search (idle behind a decode, next hypothesis filled, its schedule not built), per list engine, noise and DCI jobs | none at levels 4, 8 and 16 | none at any level, in the CI form and in the 200-hypothesis run, in both builds | `test-top` (search_noise_time), `test-top-search-noise` |
+| the same two, run in CI (160 hypotheses of each kind per level, the first 160 of the long run) | at most 45%, no schedule wait, each list engine's figure within 2 points of the long run's | engine 0: 43.5%, 42.3% and 42.7%, engine 1: 45.3% (fail), 41.8% and 43.0%, no schedule wait. The build `engine1`: 44.4%, 42.0% and 42.9%, no schedule wait. Within 1.1 points of the long run | `test-top` (search_noise_time) |
+| front end of each hypothesis of the search benchmark at threshold 0, from its gather taken by gal_dma to its pair filled and built, memory latency 1 | at most the gather's beats plus 40 cycles | mean 44.2, 68.8 and 129.7, max 94, 91 and 174 cycles at levels 4, 8 and 16, with 1 of 18, 0 of 13 and 1 of 9 hypotheses over (fail), each built within 35 cycles of its gather being taken. Assignment to the gather taken, reported: mean 3.0, 0.0 and 0.0, max 54, 0 and 0. The build `engine1`: mean 42.1, 67.0 and 123.0, max 94, 67 and 123, with 1, 0 and 0 over (fail). The random memory model is reported and not checked | `test-top` (front_end_time) |
+| blind search benchmark at threshold 0, shipped build against the build `engine1`, the same benchmark in both (`BENCH_RESEED=101`) | at most 60% of the one-engine cycles, every DCI found with its size and RNTI in both | 6,293 and 6,498 cycles (memory latency 1 and random memory) against 12,383 and 12,467 in `engine1`, 50.8% and 52.1%. Every planted DCI found in both | `test-top-search-engines` |
+| schedule rebuilds and schedule waits in a two-size search (sizes 40 and 57 at level 4, 16 hypotheses) | reported | 6 rebuilds (answered 23 to 25 cycles after they were taken) and 10 reuses (2 cycles), no schedule wait. The build `engine1`: 1 rebuild (25 cycles) and 15 reuses (2 cycles), no schedule wait | `test-top` (search_schedule_reuse) |
+| schedule build of gal_cons, taken to built | at most 40 cycles for a code of N = 512, builds taken at least one every 24 cycles | 23 cycles for the benchmark code, at most 33 over all 29,928 codes of N = 512 with a frozen set of their own, built back to back and each checked against the model, taken 17 to 22 cycles apart. A build of the code that its pair holds: 2 cycles | `test-cons` |
 | noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 41.0%, 38.7% and 40.6% at E = 432, 864 and 1,728 over 200 noise frames per level (an earlier tree of the two-engine design), no false hit | `test-top-noise` |
 | the same, short run in CI | at most 45% | 40.7%, 39.9% and 40.4% at E = 432, 864 and 1,728 over 24 frames, against full decodes of 386.8, 380.0 and 369.0 cycles, the same in both builds | `test-top` (noise_time) |
 | the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 45.9%, 45.0% and 37.5% (seed 1), 48.0%, 43.8% and 38.8% (seed 2), 40 frames each, against a full decode of 367 cycles | `test-engine` (noise) |
@@ -209,8 +212,8 @@ Verification chapter (section CI time) gives the cost of each step.
 | encoder output at E = 8,192 | 32 coded bits per cycle (Uplink encoder chapter) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
 | reads in flight on one large gather | 8 | 8 at memory latency 0, 40 and 100 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
 | line and branch coverage per unit | at least 90% | lines 97.0% (gal_cons, where the functions that build the reliability tables run only at elaboration) to 100%, branch arms 95.5% (gal_tree) to 100% in every unit, every cover point hit | `coverage` |
-| a top-level test on the synthesized netlist | passes | `gate_smoke` (three DECODE and three ENCODE jobs at N = 128, L = 2) passes in 829 cycles on the netlists of the build `top-small` (374,146 cells) with the release 1.0 RTL, one list engine. Not run at two list engines | `gate-decode GATE_TEST=gate_smoke LAYOUT_BUILD=top-small` |
-| netlist from X through reset | every control output known | passes on gal_top at `top-small` and at full size (release 1.0 RTL and earlier, one list engine), on the full-size netlists of gal_tree and gal_node, and on the final netlist of every routed unit and part | `gate-reset` |
+| a top-level test on the synthesized netlist | passes | `gate_smoke` (three DECODE and three ENCODE jobs at N = 128, L = 2) passes in 829 cycles on the netlists of the build `top-small` (374,146 cells) with the release 1.0 RTL, one list engine. Not run at two list engines (see the known issues) | `gate-decode GATE_TEST=gate_smoke LAYOUT_BUILD=top-small` |
+| netlist from X through reset | every control output known | passes on gal_top at `top-small` with two list engines (14 control fields of 14 outputs, netlists of this tree but for the timing change of gal_cons_rank's walk row), and at full size with the release 1.0 RTL, on the full-size netlists of gal_tree and gal_node, and on the final netlist of every routed unit and part | `gate-reset` |
 
 ### Synthesis
 
@@ -272,31 +275,30 @@ Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
 - The noise-only decode time in a blind search sits at its 45% target at
-  level 4. Over 200 hypotheses of each kind (`test-top-search-noise`) list
-  engines 0 and 1 give 44.8% and 45.0% there, and the build `engine1` gives
-  44.9%. A noise decode takes the same cycles on either list engine and in
-  either build, set by the node at which it stops, so a list engine's figure
-  depends only on which hypotheses it draws. At level 4 a noise decode has a
-  standard deviation of 64 cycles (18% of a full decode), so a mean over 100
-  noise decodes moves by about 2 points with the draw, and another seed or a
-  timing change that moves hypotheses between the list engines can put one
-  of them above 45%. The earlier figures of 55.2% (short run) and 46.6% on
-  list engine 0 came from such draws. At level 16 a noise decode is often
-  shorter than the next gather (at least 108 beats for E = 1,728), so both
-  list engines wait for the shared front end after most noise ends there,
-  which is not counted.
-- In the same search a list engine waits for a schedule behind a decode,
-  where the test asks for none: 105 cycles on list engine 0 at level 4, and
-  71 and 116 cycles on list engines 0 and 1 at level 8, all in the first job
-  of each level, where a new code is built into all four pairs.
-  `top.search_noise_time` (listed) fails on these waits. gal_cons builds one
-  schedule at a time, about 109 cycles each for these codes, and the first
-  builds of a job's four pairs are answered one after another. The build
-  `engine1` has no such wait.
+  level 4, and `top.search_noise_time` (listed) fails there. Over 200
+  hypotheses of each kind (`test-top-search-noise`) list engines 0 and 1
+  give 44.6% and 45.2%, and in the CI form 43.5% and 45.3%. The build
+  `engine1` gives 44.4% in the CI form. A noise decode takes the same cycles
+  on either list engine and in either build, set by the node at which it
+  stops, and the split by cause shows no cycle that the second list engine
+  adds (no schedule read, report queue or verdict hand-off wait), so a list
+  engine's figure depends only on which hypotheses it draws. At level 4 a
+  noise decode has a standard deviation of 64 cycles (18% of a full decode),
+  so a mean over about 80 noise decodes moves by about 2 points with the
+  draw. The earlier figures of 55.2% (short run) and 46.6% on list engine 0
+  came from such draws. Meeting the target with margin would take a shorter
+  noise decode (its descent and list steps, or the 7 cycles from the stop
+  condition to the next start), which this release does not change. At
+  level 16 a noise decode is often shorter than the next gather (at least
+  108 beats for E = 1,728), so both list engines wait for the shared front
+  end after most noise ends there, which is not counted.
 - `top.front_end_time` (listed) misses its budget of the gather's beats plus
   40 cycles, from the cycle gal_dma takes the hypothesis's gather request to
   its pair loaded, on one hypothesis at level 4 and one at level 16 in the
-  shipped build. Both are built within 35 cycles of their gather being
+  shipped build and on one at level 4 in the build `engine1`. This is listed
+  after three attempts (the pair whose built code matches, the engine choice,
+  and the overlapped schedule build of gal_cons, which took the misses from
+  24 hypotheses to 2). Both are built within 35 cycles of their gather being
   taken, and their fills end late because the gather is taken while the
   gather of the hypothesis before them still streams to gal_rrec. gal_dma
   takes a gather as soon as the previous one has issued its last read
@@ -311,8 +313,7 @@ and `dv/formal/known_failures.txt`.
   first beat of the next gather waits at its input, which is within the
   slack. The run with the random memory model is reported and not checked,
   because the budget counts one gather beat a cycle, which that model does
-  not deliver. The figures of the build `engine1` in the results table
-  predate the overlapped schedule build of gal_cons.
+  not deliver.
 - Line and branch coverage merge the generate copies of the two list
   engines, and of the pairs in gal_rrec and gal_cons, so those figures
   cannot show that list engine 1 ran. The cover points of `engine_cg` (a
@@ -347,7 +348,12 @@ and `dv/formal/known_failures.txt`.
   which takes models of the netlists' two flip-flop cells from
   `dv/gate/gal_gate_cells.v`, as the platform's models race under Verilator.
   At full size only `make gate-reset UNIT=gal_top GATE_MEMORY=20` has run
-  (18.3 GB in Icarus, on the netlists of an earlier tree).
+  (18.3 GB in Icarus, on the netlists of an earlier tree). `gate_smoke` has
+  not run on a netlist with two list engines: `dv/gate/gate_top.py` looks for
+  the one-engine net names in gal_top's netlist (`crc_srch_verdict`) and
+  stops. `make gate-reset UNIT=gal_top LAYOUT_BUILD=top-small` passes at two
+  list engines, on netlists whose gal_cons is of the tree before its walk
+  was started at its table row (a timing change only).
 - Area: gal_rrec is 127,666 cells at two list engines (67,947 at one), most
   of them its four root buffers' flip-flops
   with their enable multiplexers, as ASAP7 has no enable flip-flop and the
@@ -355,9 +361,21 @@ and `dv/formal/known_failures.txt`.
   its REP ranking in each of the 8 paths, because the paths evaluate in
   lockstep. gal_crc forms both sides of the abandonment rule for all eight
   slots after every survivor map, which takes its stop pulse 3 cycles
-  earlier for about 24,800 cells. gal_enc's 1,024-bit frozen mask is in
+  earlier for about 24,800 cells. gal_cons grew from 94,219 to 137,839
+  cells with the overlapped schedule build, most of it the 64-lane walk of
+  gal_cons_rank (27,283 to 55,227 cells) and the working table of
+  gal_cons_pi. gal_enc's 1,024-bit frozen mask is in
   flip-flops, because the RAM wrapper maps only arrays over 4,096 bits to
   macros at full size.
+- gal_cons has not been laid out with the overlapped schedule build. At its
+  layout build `enc-n128` it now synthesizes to 87,445 cells, past the
+  40,000 cells of one layout run, because its 64-lane walk and the working
+  interleaver table do not shrink with N and its banked schedule memory
+  falls under the macro limit there. No smaller build of it exists, and the
+  layout table's gal_cons row is of the release 1.1 RTL. At the build
+  `top-small` gal_cons has -23 ps before placement, where the row select of
+  the walk table drives 151 loads from one unbuffered inverter. At full size
+  it has +462 ps.
 - Layout: gal_tree's setup slack at WC is +21 ps, on the path from the
   partial-sum level register to the LLR stage memory. gal_enc's own 3,652
   cells are not laid out, and its parts are timed each against the port
