@@ -133,10 +133,15 @@ were gal_srch, gal_rrec, gal_cons, gal_crc, gal_sort, gal_dma, gal_host and
 gal_enc. The list engine units are synthesized once and linked twice, as
 ``g_engine[0]`` and ``g_engine[1]``.
 
-The gal_cons row is of a later tree, with the overlapped build pipeline, and
-was synthesized alone. ``make synth-top`` has not been run on it, so the
-linked figures below still hold the earlier gal_cons netlist of 94,219
-cells.
+``make synth-top`` was run again on a later tree (4b0d4b3), with the
+overlapped build pipeline of gal_cons and the buffer index widths taken from
+``gal_pkg``, every unit synthesized from that tree. It linked 3,551,912
+cells and 422,970 um^2 with a worst setup slack of +19 ps and no negative
+slack, at the same gal_node path, and +292 ps on the worst path between
+units, with 308 s of OpenSTA and 11.6 GB at most. Its gal_cons netlist has
+the cells of the gal_cons row above. gal_cons_rank's walk row was changed after it for timing
+only and is not in that run. The paragraph below gives the earlier run, of
+the release 1.1 RTL.
 
 ``make synth-top SYNTH_KEEP=<all ten units>`` linked 3,507,970 cells, the
 sum of the units' own reports with each list engine unit counted twice and

@@ -222,12 +222,15 @@ SYNTH_TOP=<module>` at the slow corner with a 1,667 ps clock, and `make
 synth-top` times the whole design from the ten unit netlists and gal_top's
 own netlist, so that a path between two units is timed register to
 register. With every netlist synthesized from one tree at two list engines
-(the RTL of this tree), the whole design has a worst setup slack of +19 ps
-with no negative slack (gal_node's prep-to-SPC path in either list engine,
-the same as the unit alone), +292 ps on the worst path that crosses a unit
-boundary (gal_tree_exec to gal_node_prep), 3,507,970 cells and 417,263 um2.
-OpenSTA took 387 s and 11.5 GB. The Synthesis chapter has every unit's
-slack, cells, area and netlist commit, and the list-step loop stage by
+(this tree but for the later timing change of gal_cons_rank's walk row,
+which gal_cons alone was synthesized with at the build `top-small`), the
+whole design has a worst setup slack of +19 ps with no negative slack
+(gal_node's prep-to-SPC path in either list engine, the same as the unit
+alone), +292 ps on the worst path that crosses a unit boundary
+(gal_tree_exec to gal_node_prep), 3,551,912 cells and 422,970 um2.
+gal_cons alone has +462 ps with 137,839 cells. OpenSTA took 308 s and
+11.6 GB. The Synthesis chapter has every unit's slack, cells, area and
+netlist commit, and the list-step loop stage by
 stage.
 
 ## Layout
