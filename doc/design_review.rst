@@ -54,11 +54,12 @@ has not been run.
        200 frames per level of ``make test-top-noise`` and the 24 of
        ``make test-top`` meet the target. ``make test-top-search-noise``
        measures it in a blind search for each list engine, without the waits
-       for the front end, at 44.8% and 45.0% at level 4 and at most 44.2%
+       for the front end, at 44.6% and 45.2% at level 4 and at most 44.0%
        elsewhere over 200 hypotheses per level. ``make test-top``
-       (search_noise_time) runs the first 160 of them, within 1.7 points of
+       (search_noise_time) runs the first 160 of them, within 1.1 points of
        those figures. A list engine's figure moves by about 2 points with the
-       hypotheses it draws, so level 4 sits at the target.
+       hypotheses it draws, so level 4 sits at the target and list engine 1
+       misses it by 0.2 to 0.3 points (listed as a known issue).
    * - DR2
      - ENCODE with A=1,013 and E_UCI=4,000 gives two N=1,024 segments. The
        channel interleaver still reads segment 1 while segment 2's transform

@@ -675,6 +675,16 @@ with ``LAYOUT_BUILD=engine1 BUILD=build/builds/engine1``) are:
      - 148.7
      - 42.2%
 
+These figures are of the tree before the overlapped schedule build of
+gal_cons. A noise decode takes the same cycles at the same stopping node,
+so the split per decode is unchanged, but the faster build moves
+hypotheses between the list engines. On this tree the 200-hypothesis run
+gives 44.6% and 45.2% on list engines 0 and 1 at level 4, 44.0% and 41.6%
+at level 8 and 42.3% and 42.2% at level 16, and the CI form 43.5% and
+45.3%, 42.3% and 41.8%, and 42.7% and 43.0%, within 1.1 points of the long
+run. No list engine waits for a schedule behind a decode in either run.
+The test fails on list engine 1 at level 4.
+
 Schedule read, report queue, verdict hand-off and other took no cycle in
 any noise decode. Every full decode took 198 cycles of list steps, 151 of
 descent and 3 from the last node to ready, 352 in all, in both builds, on

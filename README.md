@@ -397,6 +397,16 @@ and `dv/formal/known_failures.txt`.
   within 5 cycles of an abort, and it takes at least 6), which a pipeline
   change could break. The assertion `event_queue_room` of gal_enc_chk fails
   on a push into a full queue in the gal_enc and top-level tests.
+- `top.engine2_mixed_jobs` (listed) fails in its second round: it must
+  show both list engines waiting for schedule builds while an ENCODE job
+  holds gal_cons, and with builds of about 23 cycles both list engines wait
+  for a build only during the first builds of a search, about a dozen
+  cycles. Its first round reaches that once (8 cycles), and every output of
+  both rounds is exact. A stimulus that queues 16 encodes ahead of a search
+  of short trees and tries 8 start offsets a round reached it in one of
+  three seeds, so the test keeps its first form, and a stimulus that times
+  an encode's mask request against the search's first build is still to be
+  written.
 - Gaps in the two-engine tests. In the gal_srch unit
   test, the check that a pair passes to its refilled hypothesis without a
   release reads the pair state inside gal_srch rather than a port, and the
