@@ -7,9 +7,10 @@ blind-search jobs, and an uplink control encoder (N up to 1,024), behind
 AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
-Version 1.2. The shipped build decodes two hypotheses of a search at a time
-on two identical list engines, and the build `engine1` has one list engine,
-as release 1.0 (tag `v1.0`) has. gal_cons overlaps its schedule builds and
+Version 1.1 with a faster schedule build, not yet a release.
+The shipped build decodes two hypotheses of a search at a time on two
+identical list engines, and the build `engine1` has one list engine, as
+release 1.0 has. gal_cons overlaps its schedule builds and
 answers a full build of any code of N = 512 within 33 cycles, so no list
 engine waits for a schedule behind a decode. Every unit except gal_cons's
 new build logic is routed on ASAP7 (gal_enc as its four parts, without its
@@ -18,8 +19,9 @@ corner. The whole design passes a gate-level reset check at the build
 `top-small` with two list engines, and a top-level test on its netlist only
 with the release 1.0 RTL. The front-end budget misses its target on one
 hypothesis at level 4 in both builds and one at level 16 at two list
-engines, and the noise-only decode time in a blind search sits at its 45%
-target at level 4 (see the known issues).
+engines, the noise-only decode time in a blind search sits at its 45%
+target at level 4 and misses it by 0.2 to 0.3 points on list engine 1, and
+one two-engine test does not reach its situation (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
