@@ -20,6 +20,9 @@ BUILD_DEFINES_engine1 := GAL_ENGINE_COUNT=1
 # layout build of each unit past 40,000 cells at full size
 LAYOUT_BUILD_gal_rrec := list1-n64
 LAYOUT_BUILD_gal_cons := enc-n128
+LAYOUT_BUILD_gal_cons_rank := enc-n128
+LAYOUT_BUILD_gal_cons_pi := enc-n128
+LAYOUT_BUILD_gal_cons_sched := enc-n128
 LAYOUT_BUILD_gal_tree := list1-n128
 LAYOUT_BUILD_gal_node := list1-n128
 LAYOUT_BUILD_gal_crc := list1-n64
