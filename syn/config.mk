@@ -57,6 +57,12 @@ ifeq ($(DESIGN_NAME),gal_cons)
 export CORE_UTILIZATION ?= 28
 endif
 
+# gal_cons_pi drives the four pairs' interleaver tables out on 5,262 ports, which need about
+# 505 um of die perimeter against its 2,700 um2 of cells
+ifeq ($(DESIGN_NAME),gal_cons_pi)
+export CORE_UTILIZATION ?= 16
+endif
+
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
