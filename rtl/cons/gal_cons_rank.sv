@@ -562,6 +562,31 @@ module gal_cons_rank
     end
   end
 
+  // the beat number and last flag go out beside beat_valid, so they are reset with it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_beat_s1 <= '0;
+      pass_last_s1 <= 1'b0;
+      pass_beat_s2 <= '0;
+      pass_last_s2 <= 1'b0;
+      pass_beat_s3 <= '0;
+      pass_last_s3 <= 1'b0;
+    end else if (pass_advance) begin
+      if (pass_issue_q) begin
+        pass_beat_s1 <= pass_beat_q;
+        pass_last_s1 <= (pass_beat_q == beat_last_idx_q);
+      end
+      if (pass_valid_s1) begin
+        pass_beat_s2 <= pass_beat_s1;
+        pass_last_s2 <= pass_last_s1;
+      end
+      if (pass_valid_s2) begin
+        pass_beat_s3 <= pass_beat_s2;
+        pass_last_s3 <= pass_last_s2;
+      end
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < PassLanes; l++) begin
       pass_info[l] = pass_elig_s2[l] && (pass_rank_s2[l] >= thresh_q);
@@ -572,8 +597,6 @@ module gal_cons_rank
 
   always_ff @(posedge clk) begin
     if (pass_advance && pass_issue_q) begin
-      pass_beat_s1 <= pass_beat_q;
-      pass_last_s1 <= (pass_beat_q == beat_last_idx_q);
       pass_rank_s1 <= rom_rank;
       for (int l = 0; l < PassLanes; l++) begin
         pass_m_s1[l] <= deinterleave({pass_beat_q, PassLaneW'(l)}, n_log2_q);
@@ -582,16 +605,12 @@ module gal_cons_rank
       end
     end
     if (pass_advance && pass_valid_s1) begin
-      pass_beat_s2 <= pass_beat_s1;
-      pass_last_s2 <= pass_last_s1;
       pass_rank_s2 <= pass_rank_s1;
       for (int l = 0; l < PassLanes; l++) begin
         pass_elig_s2[l] <= pass_pos_ok_s1[l] && index_ok(pass_m_s1[l]);
       end
     end
     if (pass_advance && pass_valid_s2) begin
-      pass_beat_s3 <= pass_beat_s2;
-      pass_last_s3 <= pass_last_s2;
       pass_frozen_s3 <= ~pass_info;
       pass_pc_s3 <= pass_pc;
     end
