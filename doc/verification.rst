@@ -453,12 +453,19 @@ search tests.
        in ``reset_first_access``
    * - ``engine2_mixed_jobs``
      - a DECODE job after a SEARCH and L changing between jobs complete
-       exactly and in order. Six ENCODE jobs on two rings are queued around
-       a search whose hypotheses need builds of their own, and in each of
+       exactly and in order. Six ENCODE jobs on two rings run beside a
+       search whose hypotheses need builds of their own. With an ideal bus,
+       the memory model holds the search's candidate list and the
+       descriptor of the first encode, which has the longest E of the grid,
+       and returns them an offset apart, so that the encode's mask request
+       reaches gal_cons after the search's first build is taken and before
+       the second. The other encodes follow that mask request. In each of
        the two rounds a cycle must be seen in which an encode holds gal_cons
-       (from its mask request to its last mask beat) while both list engines
-       are idle with a build of one of their pairs offered or taken and not
-       answered. Every job's output must be exact
+       (from its mask request to its last mask beat) while both list
+       engines are idle with a build of one of their pairs offered or taken
+       and not answered. A round that misses it is tried
+       again, at most four times, with the offset corrected by the latencies
+       measured in the try before. Every job's output must be exact
 
 Measurements
 ~~~~~~~~~~~~

@@ -262,11 +262,17 @@ module gal_tb_axi_mem
       if (!r_hold) begin
         automatic int eligible[$];
         automatic int pick = -1;
+        automatic int first_free = -1;
         rvalid <= 1'b0;
         if (r_mid_burst && !bus_cfg.interleave) begin
           pick = find_seq(r_queue, r_last_seq);
         end else begin
           foreach (r_queue[i]) begin
+            if (read_held(r_queue[i].addr, r_queue[i].addr + addr_t'(
+                          (r_queue[i].len + 1) * AxiBeatBytes) - 1)) begin
+              continue;
+            end
+            if (first_free < 0) first_free = i;
             if (r_queue[i].ready_cycle <= cycle && oldest_of_id(r_queue, i)) begin
               eligible.push_back(i);
               if (!bus_cfg.reorder) begin
@@ -274,7 +280,7 @@ module gal_tb_axi_mem
               end
             end
           end
-          if (!bus_cfg.reorder && eligible.size() != 0 && eligible[0] != 0) begin
+          if (!bus_cfg.reorder && eligible.size() != 0 && eligible[0] != first_free) begin
             eligible.delete();
           end
           if (eligible.size() != 0) begin

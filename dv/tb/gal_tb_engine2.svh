@@ -26,6 +26,9 @@
   int e2_enc_hold_cycles;
   int e2_build_wait_cycles;
   bit e2_cons_waiting;
+  longint unsigned e2_build_takes[$];
+  longint unsigned e2_mask_takes[$];
+  longint unsigned e2_cons_wait_starts[$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -46,11 +49,20 @@
       e2_build_wait_cycles += all_waiting;
       e2_enc_hold_cycles += e2_enc_hold;
       all_waiting &= e2_enc_hold;
-      if (all_waiting && !e2_cons_waiting) e2_cons_waits++;
+      if (all_waiting && !e2_cons_waiting) begin
+        e2_cons_waits++;
+        e2_cons_wait_starts.push_back(cycle);
+      end
       e2_cons_wait_cycles += all_waiting;
       e2_cons_waiting = all_waiting;
 
-      if (u_dut.enc_cons_req_valid && u_dut.cons_enc_req_ready) e2_enc_hold = 1'b1;
+      if (u_dut.enc_cons_req_valid && u_dut.cons_enc_req_ready) begin
+        e2_enc_hold = 1'b1;
+        e2_mask_takes.push_back(cycle);
+      end
+      if (u_dut.srch_cons_build_valid && u_dut.cons_srch_build_ready) begin
+        e2_build_takes.push_back(cycle);
+      end
       if (u_dut.cons_enc_mask_valid && u_dut.enc_cons_mask_ready && u_dut.cons_enc_mask.last) begin
         e2_enc_hold = 1'b0;
       end
@@ -936,11 +948,26 @@
   endtask
 
   localparam int MixedEncodes = 6;
+  localparam int MixedTries = 4;
+  localparam int MixedLimit = 20_000;
+  localparam int MixedLead = 5;
+
+  // descriptor release to candidate list release, corrected after each try
+  int mixed_offset = -6;
+
+  function automatic bit mixed_read_issued(int from, addr_t addr);
+    for (int i = from; i < read_log.size(); i++) begin
+      if (read_log[i].lo <= addr && read_log[i].hi >= addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // list sizes per job, a DECODE behind a SEARCH, and ENCODE jobs beside a search of many codes
   task automatic test_engine2_mixed_jobs();
     int list_order[4] = '{3, 0, 2, 1};
     dec_case_t decodes[$];
+    bus_cfg_t saved_bus;
+    int longest = 0;
     e2_start(1'b1);
     void'(load_decode_cases("decode_clean.txt"));
     decodes = dec_cases;
@@ -1006,52 +1033,142 @@
                    cpl_seen.size(), first + 4);
     end
 
-    // every hypothesis of this search needs a build of its own code. Encodes are queued on two
-    // rings around the search's start, so that their mask requests keep gal_cons while both
-    // engines wait for builds, however short a build is
-    for (int round = 0; round < 2; round++) begin
-      job_t job;
-      job_t encodes[$];
-      region_t region = region_noise(48);
-      cand_t cands[$];
-      srch_param_t param;
-      int first = cpl_seen.size();
-      int waits = e2_cons_waits;
-      int waited = e2_cons_wait_cycles;
-      int held = e2_enc_hold_cycles;
-      int idle = e2_build_wait_cycles;
-      for (int c = 0; c < 10; c++) begin
-        int level = 1 << (c % 5);
-        cands.push_back(cand_t'{(c * 5) % (48 - level + 1), level});
-      end
-      void'(srch_plant(region, cands[4], 41, 6.0));
-      void'(srch_plant(region, cands[7], 70, 6.0));
-      param = srch_param(41, 70, 3 - round, RntiMax, e2_rnti());
-      for (int e = 0; e < MixedEncodes; e++) begin
-        job_t encode;
-        if (e == 2) submit_search(0, region, cands, param, job);
-        submit_encode_at(2 + e % 2, enc_cases[(MixedEncodes * round + e) % enc_cases.size()], 1'b0,
-                         encode);
-        encodes.push_back(encode);
-      end
-      host_drain(800_000);
-      waits = e2_cons_waits - waits;
-      waited = e2_cons_wait_cycles - waited;
-      held = e2_enc_hold_cycles - held;
-      idle = e2_build_wait_cycles - idle;
-      note($sformatf("search beside encodes, round %0d: %0d times (%0d cycles) every engine idle with a build due while an encode held gal_cons, %0d cycles with every engine idle and a build due, %0d cycles of encodes holding gal_cons",
-                     round, waits, waited, idle, held));
-      e2_reached($sformatf("search beside encodes, round %0d: both engines waiting for builds while an encode holds gal_cons",
-                           round), waits > 0);
-      expect_equal($sformatf("search beside encodes, round %0d: completions", round),
-                   cpl_seen.size(), first + MixedEncodes + 1);
-      expect_equal($sformatf("search beside encodes, round %0d: completions of the search", round),
-                   cpl_count(job.tag), 1);
-      foreach (encodes[e]) begin
-        expect_equal($sformatf("search beside encodes, round %0d: completions of encode %0d", round, e),
-                     cpl_count(encodes[e].tag), 1);
-      end
+    // Both engines wait for builds together only while gal_cons makes the first builds of a
+    // search, so the first encode's mask request must reach gal_cons after the search's first
+    // build is taken and before the second is. The memory model holds the search's candidate
+    // list and the encode's descriptor, and releases them an offset apart. A try that misses
+    // the window is repeated with the offset corrected by the latencies it measured. The bus is
+    // ideal here, because a random read latency moves both latencies by more than the window.
+    // The held encode has the longest E of the grid, so that its masks hold gal_cons longest.
+    saved_bus = bus_cfg;
+    bus_ideal();
+    for (int e = 0; e < enc_cases.size(); e++) begin
+      if (enc_cases[e].e > enc_cases[longest].e) longest = e;
     end
+    for (int round = 0; round < 2; round++) begin
+      int waits = 0;
+      int tries = 0;
+      while (waits == 0 && tries < MixedTries) begin
+        job_t job;
+        job_t encodes[$];
+        region_t region = region_noise(48);
+        cand_t cands[$];
+        srch_param_t param;
+        e2_mark_t mark;
+        addr_t list_addr;
+        addr_t desc_addr;
+        int reads = read_log.size();
+        longint unsigned read_done;
+        longint unsigned wait_start;
+        longint unsigned list_released;
+        longint unsigned desc_released;
+        longint unsigned first_build = 0;
+        longint unsigned mask_taken = 0;
+        longint unsigned second_build = 0;
+        string who = $sformatf("search beside encodes, round %0d, try %0d", round, tries);
+        int first = cpl_seen.size();
+        int builds = e2_build_takes.size();
+        int masks = e2_mask_takes.size();
+        int starts = e2_cons_wait_starts.size();
+        int waited = e2_cons_wait_cycles;
+        int held = e2_enc_hold_cycles;
+        int idle = e2_build_wait_cycles;
+        int offset = mixed_offset;
+        waits = e2_cons_waits;
+        for (int c = 0; c < 10; c++) begin
+          int level = 1 << (c % 5);
+          cands.push_back(cand_t'{(c * 5) % (48 - level + 1), level});
+        end
+        void'(srch_plant(region, cands[4], 41, 6.0));
+        void'(srch_plant(region, cands[7], 70, 6.0));
+        param = srch_param(41, 70, 3 - round, RntiMax, e2_rnti());
+        mark = e2_mark();
+
+        // both reads held
+        list_addr = cand_list_store(cands);
+        read_hold(list_addr, cands.size() * CandEntryBytes);
+        submit_search_list(0, region, cands, param, list_addr, job);
+        desc_read_wait(job, MixedLimit, read_done);
+        expect_true({who, ": descriptor of the search read"}, read_done != 0);
+        desc_addr = ring_base[2] + addr_t'(ring_tail[2] * DescBytes);
+        read_hold(desc_addr, DescBytes);
+        begin
+          job_t encode;
+          submit_encode_at(2, enc_cases[longest], 1'b0, encode);
+          encodes.push_back(encode);
+        end
+        wait_start = cycle;
+        while (!(mixed_read_issued(reads, list_addr) && mixed_read_issued(reads, desc_addr)) &&
+               cycle - wait_start < MixedLimit) begin
+          @(negedge clk);
+        end
+        expect_true({who, ": candidate list and encode descriptor read while held"},
+                    mixed_read_issued(reads, list_addr) && mixed_read_issued(reads, desc_addr));
+
+        // released an offset apart, the descriptor first when the offset is positive
+        if (offset >= 0) begin
+          read_release(desc_addr);
+          desc_released = cycle;
+          repeat (offset) @(negedge clk);
+          read_release(list_addr);
+          list_released = cycle;
+        end else begin
+          read_release(list_addr);
+          list_released = cycle;
+          repeat (-offset) @(negedge clk);
+          read_release(desc_addr);
+          desc_released = cycle;
+        end
+
+        // the other encodes follow its mask request on two rings, so that none of them comes
+        // between the search's first builds
+        wait_start = cycle;
+        while (e2_mask_takes.size() == masks && cycle - wait_start < MixedLimit) @(negedge clk);
+        for (int e = 1; e < MixedEncodes; e++) begin
+          job_t encode;
+          submit_encode_at(2 + e % 2,
+                           enc_cases[(MixedEncodes * (2 * round + tries) + e) % enc_cases.size()],
+                           1'b0, encode);
+          encodes.push_back(encode);
+        end
+        host_drain(800_000);
+
+        if (e2_build_takes.size() > builds) first_build = e2_build_takes[builds];
+        if (e2_build_takes.size() > builds + 1) second_build = e2_build_takes[builds + 1];
+        if (e2_mask_takes.size() > masks) mask_taken = e2_mask_takes[masks];
+        waits = e2_cons_waits - waits;
+        waited = e2_cons_wait_cycles - waited;
+        held = e2_enc_hold_cycles - held;
+        idle = e2_build_wait_cycles - idle;
+        note($sformatf("%s: offset %0d, candidate list released at %0d, first build taken at %0d, second build taken at %0d, descriptor released at %0d, mask request taken at %0d",
+                       who, offset, list_released, first_build, second_build, desc_released,
+                       mask_taken));
+        note($sformatf("%s: %0d times (%0d cycles, first at %0d) every engine idle with a build due while an encode held gal_cons, %0d cycles with every engine idle and a build due, %0d cycles of encodes holding gal_cons",
+                       who, waits, waited,
+                       e2_cons_wait_starts.size() > starts ? e2_cons_wait_starts[starts] : 0, idle,
+                       held));
+        expect_true({who, ": first build and mask request taken"},
+                    first_build != 0 && mask_taken != 0);
+        expect_equal({who, ": completions"}, cpl_seen.size(), first + MixedEncodes + 1);
+        expect_equal({who, ": completions of the search"}, cpl_count(job.tag), 1);
+        foreach (encodes[e]) begin
+          expect_equal($sformatf("%s: completions of encode %0d", who, e),
+                       cpl_count(encodes[e].tag), 1);
+        end
+        e2_check_hit_order(who, job, cands, param, mark, 1'b1);
+
+        // aim the mask request MixedLead cycles after the first build is taken
+        if (first_build != 0 && mask_taken != 0) begin
+          mixed_offset = int'(mask_taken - desc_released) - int'(first_build - list_released) -
+              MixedLead;
+        end
+        tries++;
+        if (EngineCount < 2) break;
+      end
+      e2_reached($sformatf("search beside encodes, round %0d: both engines waiting for builds while an encode holds gal_cons (%0d of %0d tries)",
+                           round, tries, MixedTries), waits > 0);
+    end
+    bus_cfg = saved_bus;
     note($sformatf("%0d jobs, %0d model decodes for the searches", jobs_completed, srch_decodes));
     expect_idle(5000);
   endtask

@@ -145,6 +145,35 @@ package gal_tb_pkg;
     return AXI_RESP_OKAY;
   endfunction
 
+  // A read that overlaps a held range gets no data until the range is released, and reads of
+  // other IDs are returned past it, as the read channel allows.
+  typedef struct {
+    addr_t lo;
+    addr_t hi;
+  } read_hold_t;
+
+  read_hold_t read_holds[$];
+
+  function automatic void read_hold(addr_t lo, int unsigned bytes);
+    read_holds.push_back(read_hold_t'{lo, lo + addr_t'(bytes) - 1});
+  endfunction
+
+  function automatic void read_release(addr_t lo);
+    foreach (read_holds[i]) begin
+      if (read_holds[i].lo == lo) begin
+        read_holds.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic bit read_held(addr_t lo, addr_t hi);
+    foreach (read_holds[i]) begin
+      if (lo <= read_holds[i].hi && hi >= read_holds[i].lo) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // write log for ordering checks
   typedef struct {
     addr_t lo;
