@@ -19,9 +19,9 @@ corner. The whole design passes a gate-level reset check at the build
 `top-small` with two list engines, and a top-level test on its netlist only
 with the release 1.0 RTL. The front-end budget misses its target on one
 hypothesis at level 4 in both builds and one at level 16 at two list
-engines, the noise-only decode time in a blind search sits at its 45%
-target at level 4 and misses it by 0.2 to 0.3 points on list engine 1, and
-one two-engine test does not reach its situation (see the known issues).
+engines, and the noise-only decode time in a blind search sits at its 45%
+target at level 4 and misses it by 0.2 to 0.3 points on list engine 1 (see
+the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -399,16 +399,15 @@ and `dv/formal/known_failures.txt`.
   within 5 cycles of an abort, and it takes at least 6), which a pipeline
   change could break. The assertion `event_queue_room` of gal_enc_chk fails
   on a push into a full queue in the gal_enc and top-level tests.
-- `top.engine2_mixed_jobs` (listed) fails in its second round: it must
-  show both list engines waiting for schedule builds while an ENCODE job
-  holds gal_cons, and with builds of about 23 cycles both list engines wait
-  for a build only during the first builds of a search, about a dozen
-  cycles. Its first round reaches that once (8 cycles), and every output of
-  both rounds is exact. A stimulus that queues 16 encodes ahead of a search
-  of short trees and tries 8 start offsets a round reached it in one of
-  three seeds, so the test keeps its first form, and a stimulus that times
-  an encode's mask request against the search's first build is still to be
-  written.
+- `engine2_mixed_jobs` reaches its two-engine situation (an encode holding
+  gal_cons while both list engines wait for builds) only with an ideal bus,
+  where the memory model returns the search's candidate list and the
+  encode's descriptor at an offset that the test corrects from try to try.
+  With a random read latency the two latencies vary by more than the
+  window of about 10 cycles. In the rounds that reach it the mask request
+  is taken 5 cycles after the first build and the second build is still
+  taken 10 cycles after the first, so the test shows the encode holding
+  gal_cons during the wait but not a build passed over for it.
 - Gaps in the two-engine tests. In the gal_srch unit
   test, the check that a pair passes to its refilled hypothesis without a
   release reads the pair state inside gal_srch rather than a port, and the
