@@ -9,8 +9,9 @@ from pathlib import Path
 
 PORT_NAME = re.compile(r"(\w+)\s*,?\s*$")
 TB_REFERENCE = re.compile(r"u_dut\.(\w+)")
-BIT_WIRE = re.compile(r"^\s*wire \\(\w+)\[(\d+)\] ;", re.MULTILINE)
-VECTOR_WIRE = re.compile(r"^\s*wire (?:\[\d+:\d+\] )?(\w+);", re.MULTILINE)
+BIT_WIRE = re.compile(r"^\s*wire \\((?:g_engine\[(\d+)\]\.u_engine\.)?(\w+))(?:\[(\d+)\])? ;",
+                      re.MULTILINE)
+VECTOR_WIRE = re.compile(r"^\s*wire (?:\[(\d+):(\d+)\] )?(\w+);", re.MULTILINE)
 CELL_MODULE = re.compile(r"^(\s*module\s+)(\w+)", re.MULTILINE)
 CELL_INSTANCE = re.compile(r"^(  )(\w+_ASAP7_75t_R)( )", re.MULTILINE)
 MODULE_BLOCK = re.compile(r"^\s*module\s+(\w+).*?^\s*endmodule\b[^\n]*\n?", re.MULTILINE | re.DOTALL)
@@ -33,6 +34,32 @@ def split_top(rtl):
                 raise GateError(f"{rtl}: unparsed port line: {line}")
             ports.append(match[1])
     return lines, end, ports
+
+
+def join_bits(net, indices):
+    """The escaped bit wires of one net, highest first, as packed arrays are laid out."""
+    if indices == {None}:
+        return [f"u_netlist.\\{net} "]
+    if None in indices or indices != set(range(len(indices))):
+        raise GateError(f"bits of {net} missing from the netlist")
+    return [f"u_netlist.\\{net}[{index}] " for index in sorted(indices, reverse=True)]
+
+
+def net_source(name, whole, bits, engines):
+    """gal_top's net `name` read from the netlist, and its width there."""
+    if name in whole:
+        return f"u_netlist.{name}", whole[name]
+    if None in bits.get(name, {}):
+        parts = join_bits(name, bits[name][None])
+    elif engines and set(bits.get(name, {})) == engines:
+        # gal_engine is flattened into the shell, which keeps the name of its port. element e of
+        # gal_top's array is engine e's
+        parts = []
+        for engine in sorted(engines, reverse=True):
+            parts += join_bits(f"g_engine[{engine}].u_engine.{name}", bits[name][engine])
+    else:
+        raise GateError(f"no net {name} in the netlist")
+    return "{" + ", ".join(parts) + "}", len(parts)
 
 
 def spread_instances(text, copies):
@@ -97,21 +124,17 @@ def main():
                                  flags=re.MULTILINE)
         if count != 1:
             raise GateError(f"{args.netlist}: {count} modules named gal_top")
-        # the flattened netlist keeps a net either whole or as one escaped name per bit
-        whole = set(VECTOR_WIRE.findall(netlist))
+        # the flattened netlist keeps a net either whole or as one escaped name per bit, at
+        # gal_top or at the port of each gal_engine
+        whole = {name: int(high or 0) - int(low or 0) + 1
+                 for high, low, name in VECTOR_WIRE.findall(netlist)}
         bits = {}
-        for name, index in BIT_WIRE.findall(netlist):
-            bits.setdefault(name, set()).add(int(index))
-        sources = {}
-        for name in sorted(names):
-            if name in whole:
-                sources[name] = f"u_netlist.{name}"
-            elif name in bits and bits[name] == set(range(len(bits[name]))):
-                parts = [f"u_netlist.\\{name}[{index}] " for index in
-                         range(len(bits[name]) - 1, -1, -1)]
-                sources[name] = "{" + ", ".join(parts) + "}"
-            else:
-                raise GateError(f"{args.netlist}: no net {name}")
+        for _, engine, name, index in BIT_WIRE.findall(netlist):
+            engine = int(engine) if engine else None
+            index = int(index) if index else None
+            bits.setdefault(name, {}).setdefault(engine, set()).add(index)
+        engines = {engine for nets in bits.values() for engine in nets} - {None}
+        sources = {name: net_source(name, whole, bits, engines) for name in sorted(names)}
     except (GateError, OSError) as error:
         print(f"gate_top: {error}")
         return 1
@@ -122,7 +145,12 @@ def main():
     text.append(",\n".join(f"      .{port}({port})" for port in ports))
     text.append("  );")
     text.append("")
-    text += [f"  assign {name} = {sources[name]};" for name in sorted(names)]
+    text += [f"  assign {name} = {sources[name][0]};" for name in sorted(names)]
+    text.append("")
+    # a net whose bits the netlist has lost or reordered would be read shifted, so the widths
+    # are checked against gal_top's declarations
+    text += [f"  initial if ($bits({name}) != {width}) $fatal(1, \"{name}: {width} netlist bits\");"
+             for name, (_, width) in sorted(sources.items())]
     text += ["", "endmodule", ""]
     cover = ["// cover points name RTL nets, so none are collected on a netlist",
              "module gal_tb_cover (", "    input logic clk,", "    input logic rst_n", ");",
