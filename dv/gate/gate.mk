@@ -49,6 +49,10 @@ GATE_TIME = /usr/bin/time -f '%C: %e s, peak %M KB'
 
 GATE_BIN := $(GATE_DECODE)/obj/Vgal_tb
 
+# the probes bind into gal_engine and gal_srch_store, which the netlists do not contain. the
+# tests that read them refuse to run without them
+GATE_TB_SRC := $(filter-out %/gal_tb_cover.sv %_probe.sv,$(TB_SRC))
+
 # the netlists' C++ is compiled without optimization. at -O1 a file took 8 s against 1 s, for
 # some 600 files at top-small, and a gate-level test runs a few thousand cycles at most
 GATE_OPT ?= $(QUICK_OPT)
@@ -63,7 +67,7 @@ gate-decode-build: $(TB_CASE_FILES) $(TB_DIR)/gal_model.so
 	@rm -rf $(GATE_DECODE)
 	@mkdir -p $(GATE_DECODE)
 	python3 dv/gate/gate_top.py --rtl rtl/top/gal_top.sv --netlist $(GATE_SHELL) \
-	  --testbench $(filter-out %/gal_tb_cover.sv,$(TB_SRC)) $(wildcard dv/tb/*.svh) \
+	  --testbench $(GATE_TB_SRC) $(wildcard dv/tb/*.svh) \
 	  --cells $(GATE_CELLS) \
 	  --replace dv/gate/gal_gate_cells.v \
 	  --units $(GATE_UNIT_NETLISTS) --out $(abspath $(GATE_DECODE))
@@ -74,7 +78,7 @@ gate-decode-build: $(TB_CASE_FILES) $(TB_DIR)/gal_model.so
 	  $(addprefix -CFLAGS -D,$(TB_MODEL_DEFINES)) $(BUILD_VFLAGS) \
 	  $(GATE_DECODE)/cells.v rtl/gal_pkg.sv -F rtl/common/macros/macros.f \
 	  $(addprefix $(GATE_DECODE)/,$(addsuffix .v,$(SYNTH_UNITS)) \
-	  gal_top_netlist.v gal_top.sv gal_tb_cover.sv) $(filter-out %/gal_tb_cover.sv,$(TB_SRC)) \
+	  gal_top_netlist.v gal_top.sv gal_tb_cover.sv) $(GATE_TB_SRC) \
 	  $(filter %/gal_axi_chk.sv %/gal_axil_chk.sv,$(TB_CHK)) \
 	  $(addprefix $(CURDIR)/,$(TB_C)) > $(GATE_DECODE)/build.txt 2>&1 \
 	  || { tail -20 $(GATE_DECODE)/build.txt; exit 1; }

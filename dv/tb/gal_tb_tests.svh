@@ -851,7 +851,21 @@
     engine_finish(10_000);
   endtask
 
+  // tests that read the probes bound into gal_engine and gal_srch_store
+  function automatic bit needs_probes(string name);
+    return name inside {"decode_3000", "search_noise_time", "search_schedule_reuse",
+                        "engine2_hit_order", "engine2_two_sizes", "engine2_stop", "engine2_reset",
+                        "engine2_mixed_jobs", "engine2_stop_random"};
+  endfunction
+
   task automatic run_test(string name);
+    // a gate-level build has neither module, so these tests fail there rather than pass on
+    // counts of zero
+    if (needs_probes(name) && (engine_probes != EngineCount || store_probes != 1)) begin
+      fail($sformatf("%s needs the engine and verdict store probes, and %0d of %0d and %0d of 1 are bound",
+                     name, engine_probes, EngineCount, store_probes));
+      return;
+    end
     case (name)
       "search_bench": test_search_bench(0);
       "search_bench_default": test_search_bench(AbandonDefault);
