@@ -72,6 +72,7 @@ gate-decode-build: $(TB_CASE_FILES) $(TB_DIR)/gal_model.so
 	  --replace dv/gate/gal_gate_cells.v \
 	  --units $(GATE_UNIT_NETLISTS) --out $(abspath $(GATE_DECODE))
 	$(GATE_LIMIT) $(GATE_TIME) $(VERILATOR) --cc --exe --main --timing -fno-gate -j $(TB_JOBS) \
+	  --hierarchical $(GATE_DECODE)/units.vlt \
 	  --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 --x-initial unique \
 	  --x-assign unique --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --top-module gal_tb \
 	  -Mdir $(GATE_DECODE)/obj -o Vgal_tb -Idv/tb -Idv/model -CFLAGS "-I$(CURDIR)/dv/model" \
@@ -83,7 +84,7 @@ gate-decode-build: $(TB_CASE_FILES) $(TB_DIR)/gal_model.so
 	  $(addprefix $(CURDIR)/,$(TB_C)) > $(GATE_DECODE)/build.txt 2>&1 \
 	  || { tail -20 $(GATE_DECODE)/build.txt; exit 1; }
 	$(GATE_LIMIT) $(GATE_TIME) $(MAKE) --no-print-directory -C $(GATE_DECODE)/obj -j $(TB_JOBS) \
-	  -f Vgal_tb.mk -f $(CURDIR)/dv/tb/tb_cxx.mk OPT_FAST=$(GATE_OPT) \
+	  -f Vgal_tb_hier.mk OPT_FAST=$(GATE_OPT) OPT_SLOW=$(GATE_OPT) \
 	  >> $(GATE_DECODE)/build.txt 2>&1 \
 	  || { tail -20 $(GATE_DECODE)/build.txt; exit 1; }
 	@grep -h '^.*: [0-9.]* s, peak' $(GATE_DECODE)/build.txt | sed 's/^\([^ ]*\) .*: /\1: /'

@@ -90,6 +90,10 @@ def spread_cells(cells, replacements, units, copies, out):
     for path in units:
         # a unit's netlist lies in results/<platform>/<unit>/<variant>/
         (out / f"{path.parents[1].name}.v").write_text(spread_instances(path.read_text(), copies))
+    # each unit is verilated once on its own, so the list engines' units are verilated once for
+    # both engines, and no one Verilator process holds the whole design
+    (out / "units.vlt").write_text("`verilator_config\n" + "".join(
+        f'hier_block -module "{path.parents[1].name}"\n' for path in units))
 
 
 def main():
