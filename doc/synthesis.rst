@@ -292,54 +292,54 @@ for this build.
      - Worst setup slack alone
      - Cells at full size
    * - gal_host
-     - 34,984
-     - 5,233
+     - 34,967
+     - 5,226
      - +465 ps
-     - 35,207
+     - 35,090
    * - gal_dma
      - 28,087
      - 4,283
      - +176 ps
      - 28,087
    * - gal_srch
-     - 31,047
-     - 4,472
-     - +282 ps
-     - 31,075
+     - 47,224
+     - 6,701
+     - +213 ps
+     - 47,305
    * - gal_rrec
-     - 20,691
-     - 2,733
-     - +642 ps
-     - 67,947
+     - 36,525
+     - 4,812
+     - +571 ps
+     - 127,666
    * - gal_cons
-     - 44,533 with the schedule RAM on a macro
-     - 6,462
-     - +580 ps
-     - 65,804
+     - 135,964
+     - 17,943
+     - -23 ps
+     - 137,839
    * - gal_tree
-     - 39,081
+     - 39,081 in each list engine
      - 4,731
      - +431 ps
      - 790,004
    * - gal_node
-     - 62,774
+     - 62,774 in each list engine
      - 7,725
      - +273 ps
      - 588,137
    * - gal_sort
-     - 3,249
+     - 3,249 in each list engine
      - 431
      - +531 ps
      - 37,080
    * - gal_crc
-     - 52,514
-     - 6,304
-     - +320 ps
+     - 52,126 in each list engine
+     - 6,267
+     - +354 ps
      - 124,001
    * - gal_enc
-     - 57,181
-     - 6,960
-     - +502 ps
+     - 56,822
+     - 6,891
+     - +512 ps
      - 97,154
    * - gal_top
      - 5
@@ -347,18 +347,32 @@ for this build.
      -  
      - 5
    * - total
-     - 374,146
-     - 49,335
-     - +176 ps (``synth-top``)
-     - 1,864,501
+     - 654,054
+     - 84,165
+     - -23 ps (``synth-top``)
+     - 3,551,912 (``synth-top`` of 4b0d4b3)
 
-All eleven netlists are of the RTL of 32d9fc2 (gal_top's of b694603). Each
-unit took 49 s (gal_sort) to 323 s (gal_node) and at most 0.7 GB, two at a
-time with ``NUM_CORES=2`` on a loaded machine. ``make synth-top`` took 73 s,
-of which OpenSTA took 37 s with 1.4 GB, linked 374,146 cells and found no
-negative slack. Its worst path, at +176 ps, runs inside gal_dma from the
-held request of gal_dma_rd to a beat address of the gather split, as at full
-size, and the worst path between units is +424 ps, from the
-``m_axi_arready`` port to the same registers. gal_host, gal_dma and gal_srch
-are within 1% of their full-size cell counts, as no base size of this build
-sets their shapes.
+The cells, area and slack at ``top-small`` are from ``make synth-top
+LAYOUT_BUILD=top-small BUILD=build/top-small``, which takes each unit's slack
+from its own ``make synth`` report, and the cells at full size are those of
+the table at the top of this chapter. The area of a list engine unit is that
+of one instance, and the totals count both list engines.
+
+All eleven netlists are of the RTL of 5977f15 at two list engines. The last
+commit that changed the sources is 491396e for gal_cons, 3db82f3 for gal_srch
+and gal_rrec, and c682bb1 for the other units and gal_top, and ``make
+synth-top`` reports that none of them differ in that tree. Each unit took
+26 s (gal_sort) to 228 s (gal_cons) and at most 1.1 GB, one at a time with
+``NUM_CORES=2`` beside two layout runs. gal_top's own netlist took 20 s and
+0.2 GB. ``make synth-top`` took 55 s, of which OpenSTA took 52 s with 2.3 GB,
+and linked 654,054 cells.
+
+The target fails on negative slack at this build. Its worst setup slack is
+-23 ps, with a total of -1,982 ps, all on paths inside gal_cons from the walk
+row register of gal_cons_rank to the index registers of the walk's first
+stage, the same paths as in gal_cons alone. The worst path between units is
++424 ps, from the ``m_axi_arready`` port to a beat address of gal_dma's gather
+split, and the worst path from a list engine is +558 ps, from the verdict FIFO
+of gal_crc in list engine 0 to the verdict store of gal_srch. gal_host, gal_dma
+and gal_srch are within 1% of their full-size cell counts, as no base size of
+this build sets their shapes.

@@ -1287,9 +1287,19 @@ platform's RVT cell models and the macro models of ``rtl/common/macros``, and
 runs one test (``GATE_TEST``, ``decode_latency`` unless given) against the C
 model. ``dv/gate/gate_top.py`` wraps gal_top's netlist in a gal_top that
 copies out the internal nets the testbench reads, rebuilt from their bits
-where the flattened netlist split them, and replaces the testbench's cover
-module with an empty one, because its cover points name RTL nets. The bound
-checkers of ``dv/chk`` are left out for the same reason. With
+where the flattened netlist split them. gal_engine is flattened into gal_top's
+netlist, which keeps some nets between gal_srch and the list engines only
+under the names of each engine's ports (``g_engine[e].u_engine.crc_srch_verdict``).
+The script joins those with the last engine's bits first, as gal_top's packed
+arrays are laid out, and the wrapper stops the run at time 0 if the width of
+a net in the netlist differs from its declaration in gal_top. The script also
+replaces the testbench's cover module with an empty one, because its cover
+points name RTL nets. The bound checkers of ``dv/chk`` are left out for the
+same reason, and so are the engine and verdict store probes, which bind into
+gal_engine and gal_srch_store. The tests that read the probes
+(``decode_3000``, ``search_noise_time``, ``search_schedule_reuse`` and the six
+``engine2`` tests) fail at their start when a probe is not bound, so they
+cannot pass at gate level. With
 ``LAYOUT_BUILD=<build>`` both targets take the netlists of ``make synth-top
 LAYOUT_BUILD=<build>``, and ``gate-decode`` builds the testbench and the C
 model at that build, as ``make test-top LAYOUT_BUILD=<build>`` does.
@@ -1299,6 +1309,18 @@ them, so its time grows with the square of the instances of a cell. The
 script therefore spreads the instances of each cell over 32 copies of the
 cell's model. Without the copies, the verilation at ``top-small`` was still
 in that pass when it was stopped after 20 minutes.
+
+At two list engines the netlists of ``top-small`` hold 654,054 cells. A
+verilation of the whole design in one process was killed by the kernel's
+out-of-memory handler at 11.6 GB after 211 s. The script therefore names
+every unit netlist as a hierarchical block (``units.vlt``), and Verilator
+verilates each unit once in a process of its own, so the units of the two list
+engines are verilated once for both. Verilator's wrapper of a hierarchical
+block updates the block's outputs with nonblocking assignments, so every block
+samples its inputs at a clock edge before any block's outputs change. Note
+that the first Verilator process keeps all parsed sources (5.9 GB) while two
+units are verilated beside it (about 4.2 GB each), so the build needs some
+14 GB of memory at its peak.
 
 At full size only the reset check has run. ``make gate-reset UNIT=gal_top
 GATE_MEMORY=20`` passes on the netlists of ``make synth-top`` with 18.3 GB in
@@ -1374,15 +1396,21 @@ are also N = 128.
        863 s with 8.7 GB at most
    * - ``make gate-reset UNIT=gal_top LAYOUT_BUILD=top-small
        BUILD=build/top-small GATE_MEMORY=12``
-     - passes, 14 control fields of 14 outputs (16 bits), compile 28 s,
-       simulation 25 s, 3.8 GB at most
+     - passes, 14 control fields of 14 outputs (16 bits) checked for 64
+       cycles after reset, compile 49 s, simulation 53 s, 6.3 GB at most
    * - ``make gate-decode-build GATE_TEST=gate_smoke LAYOUT_BUILD=top-small
-       BUILD=build/top-small GATE_MEMORY=12``
-     - verilation 535 s with 8.2 GB at most (about 22 KB a cell with the
-       testbench), C++ compile 282 s with 7.7 GB at most
+       BUILD=build/top-small GATE_MEMORY=12 TB_JOBS=2``
+     - verilation 655 s, 5.9 GB at most in one process and some 14 GB in
+       all, C++ compile 468 s with 8.7 GB at most
    * - ``make gate-decode GATE_TEST=gate_smoke LAYOUT_BUILD=top-small
        BUILD=build/top-small GATE_MEMORY=12``
-     - passes, 78 checks in 829 cycles, 2 s
+     - passes, 78 checks in 732 cycles, 1.3 s with 50 MB
+
+The last three rows are of the netlists of 5977f15 at two list engines
+(Synthesis chapter, section Whole design at top-small), with gal_cons at
+-23 ps before placement. ``gate-decode`` ran the build of the row above it,
+and the build's binary fails ``+TEST=engine2_stop`` at cycle 0 because no
+probe is bound. The two ``test-top`` rows were not run again on this tree.
 
 The platform's models of the two flip-flops in the netlists (DFFHQx4 and
 DFFASRHQNx1, the one with asynchronous set and reset that holds every reset
