@@ -15,9 +15,8 @@ answers a full build of any code of N = 512 within 33 cycles, so no list
 engine waits for a schedule behind a decode. Every unit except gal_cons's
 new build logic is routed on ASAP7 (gal_enc as its four parts, without its
 own 3,652 cells) with no DRC violation and no negative slack at either
-corner. The whole design passes a gate-level reset check at the build
-`top-small` with two list engines, and a top-level test on its netlist only
-with the release 1.0 RTL. The front-end budget misses its target on one
+corner. The whole design passes a gate-level reset check and a top-level
+test on its netlist at the build `top-small` with two list engines. The front-end budget misses its target on one
 hypothesis at level 4 in both builds and one at level 16 at two list
 engines, the noise-only decode time in a blind search sits at its 45%
 target at level 4 and misses it by 0.2 to 0.3 points on list engine 1, and
@@ -214,8 +213,8 @@ Verification chapter (section CI time) gives the cost of each step.
 | encoder output at E = 8,192 | 32 coded bits per cycle (Uplink encoder chapter) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
 | reads in flight on one large gather | 8 | 8 at memory latency 0, 40 and 100 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
 | line and branch coverage per unit | at least 90% | lines 97.0% (gal_cons, where the functions that build the reliability tables run only at elaboration) to 100%, branch arms 95.5% (gal_tree) to 100% in every unit, every cover point hit | `coverage` |
-| a top-level test on the synthesized netlist | passes | `gate_smoke` (three DECODE and three ENCODE jobs at N = 128, L = 2) passes in 829 cycles on the netlists of the build `top-small` (374,146 cells) with the release 1.0 RTL, one list engine. Not run at two list engines (see the known issues) | `gate-decode GATE_TEST=gate_smoke LAYOUT_BUILD=top-small` |
-| netlist from X through reset | every control output known | passes on gal_top at `top-small` with two list engines (14 control fields of 14 outputs, netlists of this tree but for the timing change of gal_cons_rank's walk row), and at full size with the release 1.0 RTL, on the full-size netlists of gal_tree and gal_node, and on the final netlist of every routed unit and part | `gate-reset` |
+| a top-level test on the synthesized netlist | passes | `gate_smoke` (three DECODE and three ENCODE jobs at N = 128, L = 2) passes in 732 cycles on the netlists of the build `top-small` with two list engines (654,054 cells, RTL of 5977f15) | `gate-decode GATE_TEST=gate_smoke LAYOUT_BUILD=top-small` |
+| netlist from X through reset | every control output known | passes on gal_top at `top-small` with two list engines (14 control fields of 14 outputs, netlists of 5977f15), and at full size with the release 1.0 RTL, on the full-size netlists of gal_tree and gal_node, and on the final netlist of every routed unit and part | `gate-reset` |
 
 ### Synthesis
 
@@ -346,19 +345,19 @@ and `dv/formal/known_failures.txt`.
   more than an hour for gal_node alone, and those rows of gal_tree and
   gal_node come from earlier runs.
 - Gate level: the whole design runs a top-level test on its netlist only at
-  the build `top-small` (decoder and encoder N of 128, L = 2, 374,146
-  cells), because Verilator takes about 22 KB a cell, some 40 GB for the
-  full-size design. There `gate_smoke`, three DECODE and three ENCODE jobs
-  from the host rings to their completions, passes in `make gate-decode`,
-  which takes models of the netlists' two flip-flop cells from
-  `dv/gate/gal_gate_cells.v`, as the platform's models race under Verilator.
-  At full size only `make gate-reset UNIT=gal_top GATE_MEMORY=20` has run
-  (18.3 GB in Icarus, on the netlists of an earlier tree). `gate_smoke` has
-  not run on a netlist with two list engines: `dv/gate/gate_top.py` looks for
-  the one-engine net names in gal_top's netlist (`crc_srch_verdict`) and
-  stops. `make gate-reset UNIT=gal_top LAYOUT_BUILD=top-small` passes at two
-  list engines, on netlists whose gal_cons is of the tree before its walk
-  was started at its table row (a timing change only).
+  the build `top-small` (decoder and encoder N of 128, L = 2, 654,054 cells
+  at two list engines), because the Verilator build needs some 14 GB even
+  there, with every unit verilated as a hierarchical block. There
+  `gate_smoke`, three DECODE and three ENCODE jobs from the host rings to
+  their completions, passes in `make gate-decode`, which takes models of the
+  netlists' two flip-flop cells from `dv/gate/gal_gate_cells.v`, as the
+  platform's models race under Verilator. The tests that
+  read the engine and verdict store probes (`decode_3000`,
+  `search_noise_time`, `search_schedule_reuse` and the `engine2` tests)
+  cannot run on a netlist and fail there. `make synth-top
+  LAYOUT_BUILD=top-small` fails on the -23 ps of gal_cons below. At full size
+  only `make gate-reset UNIT=gal_top GATE_MEMORY=20` has run (18.3 GB in
+  Icarus, on the netlists of an earlier tree).
 - Area: gal_rrec is 127,666 cells at two list engines (67,947 at one), most
   of them its four root buffers' flip-flops
   with their enable multiplexers, as ASAP7 has no enable flip-flop and the
