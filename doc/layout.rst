@@ -49,9 +49,13 @@ Unit settings
    * - Unit
      - Setting
      - Reason
-   * - gal_rrec, gal_cons, gal_tree, gal_node, gal_crc
+   * - gal_rrec, gal_tree, gal_node, gal_crc
      - their layout build (below)
      - past 40,000 cells at full size
+   * - gal_cons
+     - laid out as its three largest parts, each at ``enc-n128`` (section
+       Parts of gal_cons)
+     - past 40,000 cells at every build
    * - gal_enc
      - laid out as its four parts, each at full size (section Parts of
        gal_enc)
@@ -59,9 +63,9 @@ Unit settings
    * - gal_sort
      - ``CORE_UTILIZATION`` 50
      - the cells fill the core (see below)
-   * - gal_cons
-     - ``CORE_UTILIZATION`` 28
-     - its 6,246 ports at two list engines (section Two list engines)
+   * - gal_cons_pi
+     - ``CORE_UTILIZATION`` 16
+     - its 5,262 ports (section Parts of gal_cons)
    * - all others
      - ``CORE_UTILIZATION`` 45, ``PLACE_DENSITY`` 0.60
      - shared default
@@ -714,15 +718,124 @@ held 17.0 GB in detailed routing, so it ran after gal_rrec and not beside it.
 ``make gate-reset UNIT=<module> LAYOUT_BUILD=<build>`` passes on the final
 netlists of all three (``make gate-reset UNIT=gal_srch`` at full size).
 
-The overlapped schedule build of gal_cons has not been laid out. At
-``enc-n128`` it synthesizes to 87,445 cells (gal_cons_rank 30,018,
-gal_cons_pi with its working table 22,751, and 26,466 in gal_cons itself,
-whose banked schedule memory falls under the macro limit there), against
-45,561 for the release 1.1 RTL. That is past the 40,000 cells of one layout
-run. The 64 walk lanes and the interleaver tables do not shrink with N, and
-no existing build brings gal_cons under the limit. A run of ``make pnr
-UNIT=gal_cons`` was started at ``enc-n128`` and stopped in global
-placement. The gal_cons row of the table above is of the release 1.1 RTL.
+The gal_cons row above is of the release 1.1 RTL, laid out whole at
+``CORE_UTILIZATION`` 28 for its 6,246 ports. The overlapped schedule build of
+this release is laid out as parts (section Parts of gal_cons).
+
+Parts of gal_cons
+-----------------
+
+gal_cons with its overlapped schedule build is past 40,000 cells at every
+build. At ``enc-n128`` it synthesizes to 87,445 cells, against 45,561 for
+the release 1.1 RTL, because the 64 walk lanes of gal_cons_rank and the
+working interleaver table of gal_cons_pi do not shrink with N, and its banked
+schedule memory falls under the macro limit there and is built from
+flip-flops. It is therefore laid out as its three largest parts, each at
+``enc-n128`` and each as a layout unit of its own from ``syn/config.mk`` and
+``syn/constraint.sdc``, as gal_enc's parts are. Each part is the top module,
+so its ports take the delays of a unit's ports. ``make pnr``, ``make
+pnr-route``, ``make pnr-report`` and ``make gate-reset`` take a part as
+``UNIT``. The cells of gal_cons itself (the build queue, the pair split, the
+banked schedule memories with their read multiplexers, about 26,500 cells at
+``enc-n128``) and gal_cons_params (about 1,100 cells) belong to no part and
+are not laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Function
+     - Cells at ``enc-n128``
+     - Cells at full size
+     - Make target
+   * - gal_cons_rank
+     - the walk of the per-N reliability table 64 entries a cycle, and the
+       pass of 64 positions a cycle into frozen and parity-check masks
+     - 32,048
+     - 55,227
+     - ``pnr UNIT=gal_cons_rank``
+   * - gal_cons_pi
+     - the interleaver tables of the four pairs and the working table, 16
+       entries a cycle
+     - 22,868
+     - 64,441
+     - ``pnr UNIT=gal_cons_pi``
+   * - gal_cons_sched
+     - node classification of one mask beat a cycle and up to four schedule
+       records a cycle
+     - 4,932
+     - 10,066
+     - ``pnr UNIT=gal_cons_sched``
+
+The cells are those of each part's synthesis in its layout run, and those at
+full size come from ``make synth SYNTH_TOP=gal_cons`` (Synthesis chapter).
+gal_cons_pi drives the four pairs' tables out on 5,262 ports, which need
+about 505 um of die perimeter, so it is laid out at ``CORE_UTILIZATION`` 16.
+The other two parts take the shared settings.
+
+Each run below was made on a clone of this tree with four threads
+(gal_cons_sched with three). gal_cons_rank and gal_cons_pi first ran side by
+side with a testbench build beside them, which took the machine to 1 GB of
+free memory in detailed routing, so the detailed routing of gal_cons_pi was
+stopped and run again alone by ``make pnr-route UNIT=gal_cons_pi`` from its
+global route. Its time is the sum of the stage logs of the finished run.
+gal_cons_rank was laid out again after its beat number and last flag were
+given a reset (below), and its row is of that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Setup slack WC / BC
+     - Hold slack WC / BC
+     - DRC
+     - Unrouted nets
+     - Cells
+     - Core
+     - Utilization
+     - Time
+     - Memory
+     - RTL
+   * - gal_cons_rank
+     - +368 / +842 ps
+     - +59 / +38 ps
+     - 0
+     - 0
+     - 29,301
+     - 9,675 um^2
+     - 45.1%
+     - 38 min
+     - 10.2 GB
+     - d510be2
+   * - gal_cons_pi
+     - +574 / +911 ps
+     - +82 / +35 ps
+     - 0
+     - 0
+     - 22,390
+     - 16,873 um^2
+     - 16.1%
+     - 35 min
+     - 10.5 GB
+     - 18578d2
+   * - gal_cons_sched
+     - +539 / +980 ps
+     - +61 / +39 ps
+     - 0
+     - 0
+     - 4,950
+     - 1,522 um^2
+     - 47.1%
+     - 10 min
+     - 3.8 GB
+     - 18578d2
+
+``make gate-reset UNIT=<part>`` first failed on the final netlist of
+gal_cons_rank, whose beat number and last flag (``beat_index``,
+``beat_last``) were X after reset, as their pipeline registers had no reset.
+gal_cons_sched uses them only with ``beat_valid``, but they are control
+outputs of a part, so they are now reset with the valid flags. The check
+passes on the final netlists of all three parts.
 
 Earlier runs
 ------------

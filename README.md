@@ -7,20 +7,19 @@ blind-search jobs, and an uplink control encoder (N up to 1,024), behind
 AXI4-Lite registers, four job rings and a 128-bit AXI4 manager. It runs on one
 clock with a 600 MHz target on the ASAP7 slow corner.
 
-Version 1.1 with a faster schedule build, not yet a release.
-The shipped build decodes two hypotheses of a search at a time on two
-identical list engines, and the build `engine1` has one list engine, as
-release 1.0 has. gal_cons overlaps its schedule builds and
-answers a full build of any code of N = 512 within 33 cycles, so no list
-engine waits for a schedule behind a decode. Every unit except gal_cons's
-new build logic is routed on ASAP7 (gal_enc as its four parts, without its
-own 3,652 cells) with no DRC violation and no negative slack at either
-corner. The whole design passes a gate-level reset check and a top-level
-test on its netlist at the build `top-small` with two list engines. The front-end budget misses its target on one
-hypothesis at level 4 in both builds and one at level 16 at two list
-engines, and the noise-only decode time in a blind search sits at its 45%
-target at level 4 and misses it by 0.2 to 0.3 points on list engine 1 (see
-the known issues).
+Release 1.2. The shipped build decodes two hypotheses of a search at a time
+on two identical list engines, and the build `engine1` has one list engine,
+as release 1.0 has. gal_cons overlaps its schedule builds and answers a full
+build of any code of N = 512 within 33 cycles, so no list engine waits for a
+schedule behind a decode. Every unit is routed on ASAP7 with no DRC
+violation and no negative slack at either corner, gal_enc as its four parts
+and gal_cons as its three largest parts, without their own cells. The whole
+design passes a gate-level reset check and a top-level test on its netlist
+at the build `top-small` with two list engines. The front-end budget misses
+its target on one hypothesis at level 4 in both builds and one at level 16
+at two list engines, and the noise-only decode time in a blind search sits
+at its 45% target at level 4 and misses it by 0.2 to 0.3 points on list
+engine 1 (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -248,20 +247,25 @@ full size are laid out at a layout build, a named set of defines in
 `syn/builds.mk` that lowers the base sizes of `rtl/gal_pkg.sv`, from which
 every width and table is derived. gal_enc has no build under 40,000 cells
 and is laid out unit by unit, each of its four parts at full size with the
-ports of a unit. `make gate-reset` passes on the final netlist of every
+ports of a unit, and so is gal_cons, each of its three largest parts at
+`enc-n128`. `make gate-reset` passes on the final netlist of every
 routed unit and part. The Layout chapter gives the builds, the
 tests that each build passes and every run in detail.
 
-gal_srch, gal_rrec and gal_cons, which the second list engine changed, were
-laid out again with two list engines. The other rows are runs of the release
-1.0 RTL, which the second list engine did not change.
+gal_srch and gal_rrec, which the second list engine changed, were laid out
+again with two list engines, and gal_cons's parts with the overlapped
+schedule build of this release. The other rows are runs of the release 1.0
+RTL, which neither changed.
 
 | unit | layout build | cells at full size | setup slack WC / BC | hold slack WC / BC | DRC | unrouted nets | cells | core | make target |
 |---|---|---|---|---|---|---|---|---|---|
 | gal_host | full size | 35,207 | +260 / +796 ps | +38 / +36 ps | 0 | 0 | 35,955 | 11,623 um2 | `pnr UNIT=gal_host` |
 | gal_dma | full size | 28,087 | +109 / +761 ps | +49 / +12 ps | 0 | 0 | 28,093 and 2 macros | 9,307 um2 | `pnr UNIT=gal_dma` |
 | gal_rrec | `list1-n64` (N up to 64, f/g width 16), two list engines | 127,666 | +317 / +746 ps | +64 / +40 ps | 0 | 0 | 21,963 | 6,835 um2 | `pnr UNIT=gal_rrec` |
-| gal_cons | `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits), two list engines, core utilization 28% for its 6,246 ports | 94,219 | +426 / +764 ps | +53 / +28 ps | 0 | 0 | 45,416 and 2 macros | 23,610 um2 | `pnr UNIT=gal_cons` |
+| gal_cons | laid out as its three largest parts below, each at `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits). Its own cells (build queue, pair split, banked schedule memories, about 26,500 at `enc-n128`) and gal_cons_params are not laid out | 137,839 | | | | | | | `synth SYNTH_TOP=gal_cons` |
+| gal_cons_rank | `enc-n128` | 55,227 | +368 / +842 ps | +59 / +38 ps | 0 | 0 | 29,301 | 9,675 um2 | `pnr UNIT=gal_cons_rank` |
+| gal_cons_pi | `enc-n128`, core utilization 16% for its 5,262 ports | 64,441 | +574 / +911 ps | +82 / +35 ps | 0 | 0 | 22,390 | 16,873 um2 | `pnr UNIT=gal_cons_pi` |
+| gal_cons_sched | `enc-n128` | 10,066 | +539 / +980 ps | +61 / +39 ps | 0 | 0 | 4,950 | 1,522 um2 | `pnr UNIT=gal_cons_sched` |
 | gal_tree | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 790,004 | +21 / +577 ps | +68 / +38 ps | 0 | 0 | 19,986 | 5,525 um2 | `pnr UNIT=gal_tree` |
 | gal_node | `list1-n128` | 588,137 | +82 / +700 ps | +56 / +42 ps | 0 | 0 | 31,689 | 8,956 um2 | `pnr UNIT=gal_node` |
 | gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | +151 / +708 ps | +62 / +32 ps | 0 | 0 | 34,846 | 9,516 um2 | `pnr UNIT=gal_crc` |
@@ -371,15 +375,14 @@ and `dv/formal/known_failures.txt`.
   gal_cons_pi. gal_enc's 1,024-bit frozen mask is in
   flip-flops, because the RAM wrapper maps only arrays over 4,096 bits to
   macros at full size.
-- gal_cons has not been laid out with the overlapped schedule build. At its
-  layout build `enc-n128` it now synthesizes to 87,445 cells, past the
-  40,000 cells of one layout run, because its 64-lane walk and the working
-  interleaver table do not shrink with N and its banked schedule memory
-  falls under the macro limit there. No smaller build of it exists, and the
-  layout table's gal_cons row is of the release 1.1 RTL. At the build
-  `top-small` gal_cons has -23 ps before placement, where the row select of
-  the walk table drives 151 loads from one unbuffered inverter. At full size
-  it has +462 ps.
+- gal_cons's own cells (about 26,500 at `enc-n128`, most of them its
+  banked schedule memories, which fall under the macro limit there and are
+  built from flip-flops) and gal_cons_params are not laid out, and its parts
+  are each timed against the port delays, so no path between two parts is
+  timed after layout. At the build `top-small` gal_cons has -23 ps before
+  placement, where the row select of the walk table drives 151 loads from
+  one unbuffered inverter. That build is not laid out, and gal_cons_rank
+  routed at `enc-n128` has +368 ps at WC. At full size it has +462 ps.
 - Layout: gal_tree's setup slack at WC is +21 ps, on the path from the
   partial-sum level register to the LLR stage memory. gal_enc's own 3,652
   cells are not laid out, and its parts are timed each against the port
