@@ -160,16 +160,16 @@ deliverable layout of the requirements, which comes after the paragraph that
 names `tests/cases/`, places the test-input folders under `dv/`. No file is
 taken from elsewhere, so there is no fixtures folder.
 
-The last full `.ci/run`, of commit 7805c75 (this tree but for edits of the
-README), passed in 1,129 s on all eight cores of an otherwise idle machine
-(empty HOME, fresh clone, cold build folder), with about 6,350 s of
-processor time: test 644 passed and 0 failed with `top.front_end_time`,
-`top.search_noise_time` and `top.engine2_mixed_jobs` listed, coverage
-passed, formal 32 of 32, mutants-eqy 6 of 6, and mutants killed 36 of 42
-rows with the other 6 proved equivalent. Its stages took, in wall and
-processor time, test 1,122 s and 2,605 s, lint 713 s and 330 s, formal
-709 s and 704 s, mutants 654 s and 2,336 s, elab 440 s and 218 s,
-mutants-eqy 117 s and 140 s, and coverage 4 s and 4 s.
+The last full `.ci/run`, of commit eb21e2b (this tree but for edits of the
+README), passed in 997 s on all eight cores of an otherwise idle machine
+(empty HOME, fresh clone, cold build folder), with about 5,240 s of
+processor time: test 645 passed and 0 failed with `top.front_end_time` and
+`top.search_noise_time` listed, coverage passed, formal 32 of 32,
+mutants-eqy 6 of 6, and mutants killed 36 of 42 rows with the other 6
+proved equivalent. Its stages took, in wall and processor time, test 990 s
+and 2,505 s, lint 575 s and 316 s, formal 579 s and 678 s, mutants 512 s
+and 1,365 s, elab 408 s and 218 s, mutants-eqy 117 s and 142 s, and
+coverage 4 s and 4 s.
 
 On two cores (`taskset -c 0,1` and `JOBS=2`, fresh clone of ae7a250, the
 two-engine RTL of release 1.1, not repeated on this tree, empty HOME, the other six cores running a
