@@ -37,3 +37,47 @@ test-rrec: $(RREC_BUILD)/obj/Vgal_rrec_tb
 	  fi; \
 	done; \
 	exit $$status
+
+# channel deinterleaver of uplink segments, against the interleaver of dv/py/enc_ref.py
+DEINT_BUILD := $(BUILD)/rrec_deint
+DEINT_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique --top-module gal_rrec_deint_tb $(BUILD_VFLAGS)
+DEINT_SOURCES := rtl/rrec/gal_rrec_deint_window.sv rtl/rrec/gal_rrec_deint_banks.sv \
+  rtl/rrec/gal_rrec_deint.sv
+
+.PHONY: test-rrec-deint
+
+TEST_TARGETS += test-rrec-deint
+
+$(DEINT_BUILD)/obj/Vgal_rrec_deint_tb: rtl/gal_pkg.sv $(DEINT_SOURCES) rtl/common/gal_ram_1r1w.sv \
+  rtl/common/gal_ram_1r1w_macro.sv dv/unit/rrec/gal_rrec_deint_tb.sv dv/chk/gal_rrec_deint_chk.sv \
+  dv/chk/gal_stream_chk.sv
+	@mkdir -p $(DEINT_BUILD)
+	$(VERILATOR) $(DEINT_VFLAGS) --Mdir $(DEINT_BUILD)/obj rtl/gal_pkg.sv \
+	  rtl/common/gal_ram_1r1w.sv rtl/common/gal_ram_1r1w_macro.sv $(DEINT_SOURCES) \
+	  dv/chk/gal_stream_chk.sv dv/chk/gal_rrec_deint_chk.sv dv/unit/rrec/gal_rrec_deint_tb.sv \
+	  > $(DEINT_BUILD)/build.txt 2>&1 \
+	  || { tail -40 $(DEINT_BUILD)/build.txt; exit 1; }
+
+# each seed draws its own lengths, first lanes and reset points
+test-rrec-deint: $(DEINT_BUILD)/obj/Vgal_rrec_deint_tb
+	@status=0; \
+	for seed in $(RREC_SEEDS); do \
+	  cases=$(DEINT_BUILD)/cases.$$seed.txt; \
+	  out=$(DEINT_BUILD)/run.$$seed.txt; \
+	  python3 dv/unit/rrec/gal_rrec_deint_cases.py --seed $$seed --out $$cases > /dev/null \
+	    || { echo "TEST rrec_deint.$$seed FAIL (case generator)"; status=1; continue; }; \
+	  timeout 600 $(DEINT_BUILD)/obj/Vgal_rrec_deint_tb +seed=$$seed +cases=$$cases \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
+	  rc=$$?; \
+	  grep -E "^rrec_deint (cases|timing)" $$out | sed "s/^/seed $$seed: /"; \
+	  if [ $$rc -eq 0 ] && grep -q "^TEST rrec_deint PASS" $$out \
+	    && ! grep -q -E "Assertion failed|%Error" $$out; then \
+	    echo "TEST rrec_deint.$$seed PASS"; \
+	  else \
+	    echo "TEST rrec_deint.$$seed FAIL (exit $$rc, see $$out)"; \
+	    grep -m 10 -E "ERROR|%Error|Assertion" $$out; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status

@@ -1,0 +1,316 @@
+module gal_rrec_deint_tb;
+  import gal_pkg::*;
+
+  localparam int unsigned Lanes = GatherLanes;
+  localparam int unsigned LlrW = ChLlrW;
+  localparam int unsigned SegEMax = 8192;
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned CountW = $clog2(Lanes + 1);
+  localparam int unsigned SegEW = $clog2(SegEMax + 1);
+  localparam int unsigned WatchdogCycles = 20_000_000;
+  localparam int unsigned CaseCycles = 100_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic seg_valid = 1'b0;
+  logic seg_ready;
+  logic [SegEW-1:0] seg_e = '0;
+  logic [LaneW-1:0] seg_first = '0;
+  logic in_valid = 1'b0;
+  logic in_ready;
+  logic [Lanes-1:0][LlrW-1:0] in_llr = '0;
+  logic [CountW-1:0] in_count = '0;
+  logic in_last = 1'b0;
+  logic in_err = 1'b0;
+  logic out_valid;
+  logic out_ready = 1'b0;
+  logic [Lanes-1:0][LlrW-1:0] out_llr;
+  logic [CountW-1:0] out_count;
+  logic out_last;
+  logic out_err;
+
+  int seed = 1;
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+  int in_gap_percent = 0;
+  int out_stall_percent = 0;
+  longint first_take_cycle = -1;
+  longint last_take_cycle = 0;
+  int wr_cycles = 0;
+  int rd_cycles = 0;
+  int timed_cases = 0;
+  int budget_misses = 0;
+  int resets_done = 0;
+  int mid_beat_cases = 0;
+  int worst_margin = 1 << 30;
+  int worst_margin_e = 0;
+  string cases_path = "cases.txt";
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("ERROR watchdog after %0d cycles", cycle);
+      $display("TEST rrec_deint FAIL");
+      $finish;
+    end
+  end
+
+  // Inputs change at the falling edge and are sampled a step later, so that the testbench never
+  // races the rising edge.
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && dut.wr_count != '0) wr_cycles++;
+    if (rst_n && dut.rd_count != '0) rd_cycles++;
+  end
+
+  gal_rrec_deint #(
+      .Lanes(Lanes),
+      .LlrW (LlrW),
+      .EMax (SegEMax)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .seg_valid(seg_valid),
+      .seg_ready(seg_ready),
+      .seg_e    (seg_e),
+      .seg_first(seg_first),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_llr   (in_llr),
+      .in_count (in_count),
+      .in_last  (in_last),
+      .in_err   (in_err),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_llr  (out_llr),
+      .out_count(out_count),
+      .out_last (out_last),
+      .out_err  (out_err)
+  );
+
+  function automatic int side_of(int e);
+    int side = 0;
+    while (side * (side + 1) / 2 < e) side++;
+    return side;
+  endfunction
+
+  task automatic error(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR %s", text);
+  endtask
+
+  // received order, lanes first to 15 of the first beat, then whole beats
+  task automatic drive(input int e, input int first, input int received[], input bit err_beat);
+    int sent = 0;
+    int beat = 0;
+    bit taken;
+    seg_e = SegEW'(e);
+    seg_first = LaneW'(first);
+    seg_valid = 1'b1;
+    do begin
+      #1 taken = seg_ready;
+      @(negedge clk);
+    end while (!taken);
+    seg_valid = 1'b0;
+    while (sent < e) begin
+      int lane0 = (beat == 0) ? first : 0;
+      int take = Lanes - lane0;
+      if (take > e - sent) take = e - sent;
+      while ($urandom_range(99) < in_gap_percent) begin
+        in_valid = 1'b0;
+        @(negedge clk);
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        in_llr[l] = LlrW'($urandom);
+      end
+      for (int l = 0; l < take; l++) begin
+        in_llr[lane0+l] = LlrW'(received[sent+l]);
+      end
+      in_count = CountW'(lane0 + take);
+      in_last = (sent + take == e);
+      in_err = err_beat && beat == 1;
+      in_valid = 1'b1;
+      do begin
+        #1 taken = in_ready;
+        if (taken && first_take_cycle < 0) first_take_cycle = cycle;
+        @(negedge clk);
+      end while (!taken);
+      sent += take;
+      beat++;
+    end
+    in_valid = 1'b0;
+    in_last = 1'b0;
+  endtask
+
+  task automatic collect(input int e, input int expected[], input bit err_beat);
+    int got = 0;
+    bit done = 0;
+    while (!done) begin
+      out_ready = ($urandom_range(99) >= out_stall_percent);
+      #1;
+      if (out_valid && out_ready) begin
+        for (int l = 0; l < int'(out_count); l++) begin
+          checks++;
+          if (got + l >= e) begin
+            error($sformatf("E=%0d: LLR %0d past the segment", e, got + l));
+          end else if (int'(out_llr[l]) != expected[got+l]) begin
+            error($sformatf("E=%0d: LLR %0d is %0d, expected %0d", e, got + l, out_llr[l],
+                            expected[got+l]));
+          end
+        end
+        checks++;
+        if (out_err != err_beat) error($sformatf("E=%0d: error flag %0d", e, out_err));
+        got += int'(out_count);
+        done = out_last;
+        if (out_last) last_take_cycle = cycle;
+      end
+      @(negedge clk);
+    end
+    out_ready = 1'b0;
+    checks++;
+    if (got != e) error($sformatf("E=%0d: %0d LLRs returned", e, got));
+  endtask
+
+  task automatic run_case(input int e, input int first, input int received[], input int expected[],
+                          input bit err_beat);
+    longint start = cycle;
+    fork
+      begin
+        fork
+          drive(e, first, received, err_beat);
+          collect(e, expected, err_beat);
+        join
+      end
+      begin
+        while (cycle - start < CaseCycles) @(negedge clk);
+        error($sformatf("E=%0d first %0d: no last beat within %0d cycles", e, first, CaseCycles));
+        $display("TEST rrec_deint FAIL");
+        $finish;
+      end
+    join_any
+    disable fork;
+  endtask
+
+  task automatic reset_now();
+    rst_n = 1'b0;
+    seg_valid = 1'b0;
+    in_valid = 1'b0;
+    in_last = 1'b0;
+    out_ready = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // reset while a segment streams, then the same segment again from a clean state
+  task automatic reset_case(input int e, input int first, input int received[],
+                            input int expected[], input int reset_at);
+    longint start = cycle;
+    fork
+      drive(e, first, received, 1'b0);
+      collect(e, expected, 1'b0);
+      while (cycle - start < reset_at) @(negedge clk);
+    join_any
+    disable fork;
+    reset_now();
+    resets_done++;
+    checks++;
+    if (seg_ready !== 1'b1 || out_valid !== 1'b0 || in_ready !== 1'b0) begin
+      error($sformatf("E=%0d: not idle after reset", e));
+    end
+    run_case(e, first, received, expected, 1'b0);
+  endtask
+
+  // front end without backpressure against 2 x beats + 2T + 40
+  task automatic timed_case(input int e, input int first, input int received[],
+                            input int expected[]);
+    int beats = (first + e + Lanes - 1) / Lanes;
+    int side = side_of(e);
+    int budget = 2 * beats + 2 * side + 40;
+    int took;
+    int stalls;
+    in_gap_percent = 0;
+    out_stall_percent = 0;
+    first_take_cycle = -1;
+    wr_cycles = 0;
+    rd_cycles = 0;
+    run_case(e, first, received, expected, 1'b0);
+    took = int'(last_take_cycle - first_take_cycle) + 1;
+    stalls = wr_cycles + rd_cycles - 2 * ((e + Lanes - 1) / Lanes);
+    timed_cases++;
+    checks++;
+    if (took > budget) begin
+      budget_misses++;
+      error($sformatf("E=%0d first %0d: front end %0d cycles, budget %0d", e, first, took,
+                      budget));
+    end
+    checks++;
+    if (stalls > 2 * side) begin
+      error($sformatf("E=%0d: %0d boundary stalls for side %0d", e, stalls, side));
+    end
+    if (budget - took < worst_margin) begin
+      worst_margin = budget - took;
+      worst_margin_e = e;
+    end
+    if (e == 1024 || e == 4096 || e == SegEMax || e == 1) begin
+      $display("rrec_deint timing E=%0d T=%0d first %0d: beats %0d, front end %0d cycles, budget %0d, boundary stalls %0d",
+               e, side, first, beats, took, budget, stalls);
+    end
+  endtask
+
+  initial begin
+    int fd;
+    string word;
+    int e;
+    int first;
+    int reset_at;
+    int count = 0;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cases=%s", cases_path));
+    void'($urandom(seed));
+    fd = $fopen(cases_path, "r");
+    if (fd == 0) begin
+      $display("ERROR cannot open %s", cases_path);
+      $display("TEST rrec_deint FAIL");
+      $finish;
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    forever begin
+      int received[];
+      int expected[];
+      if ($fscanf(fd, "%s %d %d %d\n", word, e, first, reset_at) != 4) begin
+        error("unparsed case line");
+        break;
+      end
+      if (word == "end") break;
+      received = new[e];
+      expected = new[e];
+      for (int k = 0; k < e; k++) void'($fscanf(fd, "%h\n", received[k]));
+      for (int k = 0; k < e; k++) void'($fscanf(fd, "%h\n", expected[k]));
+      if (first != 0) mid_beat_cases++;
+      timed_case(e, first, received, expected);
+      in_gap_percent = $urandom_range(50);
+      out_stall_percent = $urandom_range(60);
+      if (reset_at != 0) begin
+        reset_case(e, first, received, expected, reset_at);
+      end else begin
+        run_case(e, first, received, expected, count % 7 == 3 && first + e > Lanes);
+      end
+      count++;
+    end
+    $fclose(fd);
+    $display("rrec_deint cases %0d (%0d mid-beat), timed %0d, budget misses %0d, least margin %0d cycles at E=%0d, resets %0d, checks %0d",
+             count, mid_beat_cases, timed_cases, budget_misses, worst_margin, worst_margin_e,
+             resets_done, checks);
+    if (errors == 0 && count > 0 && resets_done > 0) $display("TEST rrec_deint PASS");
+    else $display("TEST rrec_deint FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
