@@ -6,7 +6,8 @@ requirements and the plan. Each finding below came with a concrete failing
 case, and the plan was changed before any RTL was written. A second reading of
 the plan added the findings marked SR, and the findings marked E were raised
 on the plan for the second list engine. DR17 was raised on the plan for the
-schedule build rate. The last column names the test or
+schedule build rate, and DR16 and DR18 to DR20 on the plan for uplink
+decoding in the build ``basestation``, which is not yet built. The last column names the test or
 run that covers the finding, or says plainly that none exists yet or that it
 has not been run.
 
@@ -328,6 +329,17 @@ has not been run.
      - ``make formal`` (srch:held, srch:buffers, srch:writes and
        srch_store:order, whose harnesses take an abort in any cycle), and
        ``make test-top`` (engine2_stop_random). All pass.
+   * - DR16
+     - A one-segment UCI_DECODE job with odd A (A = 201, E_UCI = 1,024, one
+       segment with K = 212) loses payload bit a\ :sub:`0` and shifts the
+       rest by one place, because the plan dropped a filler bit whenever A
+       was odd. A model written from the same text agrees with the RTL.
+     - high
+     - The filler bit exists only when the job has two segments and A is
+       odd. Segment 1's payload then starts at payload bit (A - 1) / 2.
+     - Not yet written: clean frames from the TS 38.212 chain with odd and
+       even A in one- and two-segment jobs, payload compared bit for bit, in
+       the model and at the top level of ``basestation``.
    * - DR17
      - At the start of a search all four buffer pairs are free, so four
        hypotheses are assigned within a few cycles. The third waits for two
@@ -341,3 +353,35 @@ has not been run.
        cycles of taking it and takes one at least every 24 cycles (E7).
      - ``make test-top`` (front_end_time in both builds, with the wait
        from assignment reported per level) and ``make test-cons``.
+   * - DR18
+     - E_UCI = 1,024 gives a triangle side T = 45 and 64 gather beats, and
+       the channel deinterleaver's staging memory stalls at most once per
+       column or row boundary, up to 88 cycles, so a segment misses a
+       front-end budget of twice its beats plus 40. Segment 1 of a
+       two-segment job also waits for segment 0's read-out before its gather
+       starts.
+     - medium
+     - The budget of an uplink segment is twice its gather's beats plus 2T
+       + 40 cycles from the cycle its gather takes the stream, and the wait
+       from assignment is reported beside it.
+     - Not yet written: the front-end time of each segment at E_r of 1,024,
+       4,096 and 8,192 in one- and two-segment jobs at the top level of
+       ``basestation``.
+   * - DR19
+     - A = 12, E_UCI = 20 gives K = 18, N = 32 and 12 shortened positions,
+       which leaves 20 positions for 21 information and parity-check bits,
+       so the construction runs out of positions.
+     - medium
+     - A descriptor is malformed when a segment's K plus its parity-check
+       bits exceeds its E_r, for UCI_DECODE and ENCODE alike.
+     - ENCODE: ``make test-host`` (the descriptor cases A = 12 with E_UCI
+       20 and 21, A = 19 with 27 and 28, against the rule of the Interface
+       chapter). UCI_DECODE: not yet written.
+   * - DR20
+     - A = 12 with E_UCI = 8,192 has N = 256, so 32 copies meet in each
+       root position, against a repetition limit of eight copies in the
+       plan.
+     - low
+     - gal_rrec combines up to 32 copies with saturation.
+     - Not yet written: a directed test of 32 copies at saturation in the
+       model and at the top level of ``basestation``.
