@@ -16,9 +16,13 @@ checks descriptors and writes completions, ``gal_dma`` is the AXI4 manager,
 the decoder engine (``gal_srch`` and the list engines behind it) runs DECODE
 and SEARCH jobs, and the encoder (``gal_enc``) runs ENCODE jobs beside it.
 The shipped build has two identical list engines, which share one front end
-and decode two hypotheses at a time. The build ``engine1`` has one. In
-this chapter an engine is the decoder or the encoder, and a list engine is
-one of the decoder's list decoders. The decoder arithmetic is
+and decode two hypotheses at a time. The build ``engine1`` has one. The
+build ``basestation`` of the same RTL also decodes polar-coded uplink control
+information (UCI_DECODE jobs) at decoder N up to 1,024. The shipped build is
+the handset build. It has no uplink decoding and treats UCI_DECODE as a
+malformed opcode, and in every other respect this chapter holds for both
+builds alike. In this chapter an engine is the decoder or the encoder, and a
+list engine is one of the decoder's list decoders. The decoder arithmetic is
 defined in the decoder algorithm chapter of this documentation.
 
 All multi-byte fields in memory and in registers are little-endian. Bit 0 of
@@ -146,11 +150,12 @@ reset.
 
 A reset returns every register to its reset value, disables every ring and
 discards every fetched, held, running and completing job. No descriptor
-read, hit, codeword or completion of a job from before the reset is issued
-after it. AXI4 transactions that were outstanding when reset was asserted are
-abandoned and their responses would be misread. The interconnect and the
-memory behind the manager port must be reset together with the block. The
-same holds for an AXI4-Lite transfer in progress at reset.
+read, hit, result, codeword or completion of a job from before the reset is
+issued after it. AXI4 transactions that were outstanding when reset was
+asserted are abandoned and their responses would be misread. The
+interconnect and the memory behind the manager port must be reset together
+with the block. The same holds for an AXI4-Lite transfer in progress at
+reset.
 
 Registers
 ---------
@@ -185,7 +190,7 @@ effects. Fields not listed read as 0 and ignore writes.
      - 0x0002_48A9
      - [3:0] decoder log2 of N max (9), [7:4] encoder log2 of N max (10),
        [11:8] L max (8), [15:12] ring count (4), [19:16] list engine count
-       (2)
+       (2), [20] UCI_DEC, uplink decoding present (0)
    * - 0x008
      - CTRL
      - RW
@@ -291,6 +296,9 @@ Field details
 BUILD
    The fields give the sizes of the build, and the table gives the shipped
    build. The build ``engine1`` has one list engine and reads 0x0001_48A9.
+   The build ``basestation`` has a decoder N max of 1,024, two list engines
+   and uplink decoding, and reads 0x0012_48AA. UCI_DEC is 1 exactly when the
+   build accepts UCI_DECODE descriptors.
 
 CTRL.RUN
    While RUN is 0 no held job is handed to an engine. Descriptor fetch,
@@ -388,16 +396,15 @@ that arithmetic.
 Dispatch and priority
 ---------------------
 
-The decoder engine runs DECODE and SEARCH jobs and the encoder runs ENCODE
-jobs. While CTRL.RUN is 1 and STATUS.FATAL is 0, each engine is given the
-held job of the lowest-numbered ring whose held job is for that engine and
-whose ring is not aborting. Ring 0 has
-the highest priority, and a lower-priority ring can wait without bound while
-higher rings keep the engine busy. When two rings hold jobs for the same
-engine in one cycle, the lower-numbered ring is dispatched and the other
-waits. A held job for a busy engine holds back only its own ring, so an
-ENCODE job never waits behind decoder work. Both engines can be given a job
-in the same cycle.
+The decoder engine runs DECODE, SEARCH and UCI_DECODE jobs and the encoder
+runs ENCODE jobs. While CTRL.RUN is 1 and STATUS.FATAL is 0, each engine is
+given the held job of the lowest-numbered ring whose held job is for that
+engine and whose ring is not aborting. Ring 0 has the highest priority, and
+a lower-priority ring can wait without bound while higher rings keep the
+engine busy. When two rings hold jobs for the same engine in one cycle, the
+lower-numbered ring is dispatched and the other waits. A held job for a busy
+engine holds back only its own ring, so an ENCODE job never waits behind
+decoder work. Both engines can be given a job in the same cycle.
 
 The jobs of one ring start in ring order. A job is chosen for an engine when
 that engine's job port is free and fewer than two of its jobs are
@@ -411,9 +418,10 @@ Decoder jobs
 
 The decoder works in hypotheses, one decode each. A DECODE job is one
 hypothesis. A SEARCH job has a hypothesis for each payload size of each
-candidate, in candidate order and with the size in a_len first. A candidate
-entry that repeats an earlier entry, a second size equal to the first and a
-size whose A + 24 exceeds the candidate's E are not decoded.
+candidate, in candidate order and with the size in a_len first. A
+UCI_DECODE job has a hypothesis for each of its segments, segment 0 first. A
+candidate entry that repeats an earlier entry, a second size equal to the
+first and a size whose A + 24 exceeds the candidate's E are not decoded.
 
 Each hypothesis is decoded on one list engine, chosen by the rule of the
 Decoder algorithm chapter (section Hypothesis hand-off), and which list
@@ -450,6 +458,41 @@ for example while ``awready`` is low. The job's completion comes some time
 after the stop, once the list engines have let go of the job as the Decoder
 algorithm chapter (section Hypothesis hand-off) describes.
 
+Uplink decode jobs
+~~~~~~~~~~~~~~~~~~
+
+A UCI_DECODE job decodes the C segments of polar-coded uplink control
+information (TS 38.212 "Multiplexing and channel coding", section 6.3.1).
+Its segments, their codes and their LLRs are those that the `ENCODE validity
+rule`_ and the UCI_DECODE LLR buffer of `Memory layouts`_ define. When C is
+2, the two segments can decode at once, one on each list engine, and their
+verdicts can arrive in either order. They are committed in segment order like
+the hypotheses of any other job. Once both are committed, the job writes its
+`UCI_DECODE result`_ if every segment passed its CRC, and writes nothing
+otherwise. A segment that fails does not cut the other one short, and the
+job completes after the later of the two verdicts. hit_count is 1 when the
+job issued its result write and 0 otherwise, and a job that runs to its end
+completes with STATUS_OK either way.
+
+A UCI_DECODE stops on an abort or an error response as a DECODE does. A stop
+taken before the result write is issued leaves the result unwritten, also
+when one segment has its verdict and the other is still being gathered,
+loaded or decoded. That decode is stopped, and the job's one completion,
+with hit_count 0, follows once both list engines have let go of the job. A
+result write issued before the stop is completed, and the job then reports
+hit_count 1 with the status of the stop.
+
+A UCI_DECODE is dispatched, ordered and completed like the other decoder
+jobs. Its segments are assigned behind the last hypotheses of the decoder job
+before it, and the first hypotheses of the job after it are assigned behind
+its last segment, so a segment can decode on one list engine while a
+hypothesis of a SEARCH before or after it decodes on the other. The job
+completes after the decoder job dispatched before it and before the one
+dispatched after it. It runs beside an ENCODE as any decoder job does. The
+two engines share the AXI4 manager and the construction of codes, which can
+delay either of them but changes neither the result of a job nor the order
+of one engine's completions.
+
 Descriptors
 -----------
 
@@ -464,10 +507,11 @@ A descriptor is 64 bytes at a 64-byte aligned address.
      - Use
    * - 0
      - opcode
-     - 1 DECODE, 2 SEARCH, 3 ENCODE
+     - 1 DECODE, 2 SEARCH, 3 ENCODE, 4 UCI_DECODE
    * - 1
      - list_log2
-     - List size L = 2\ :sup:`list_log2`, 0 to 3 (DECODE, SEARCH)
+     - List size L = 2\ :sup:`list_log2`, 0 to 3 (DECODE, SEARCH,
+       UCI_DECODE)
    * - 2
      - rnti_count
      - Number of RNTIs, 1 to 4 (DECODE, SEARCH)
@@ -479,19 +523,23 @@ A descriptor is 64 bytes at a 64-byte aligned address.
      - Copied into the completion record, any value
    * - 8-15
      - src_addr
-     - DECODE LLR buffer, SEARCH CCE buffer, ENCODE payload
+     - DECODE LLR buffer, SEARCH CCE buffer, ENCODE payload, UCI_DECODE
+       LLR buffer
    * - 16-23
      - dst_addr
-     - DECODE result record, SEARCH hit buffer, ENCODE codeword
+     - DECODE result record, SEARCH hit buffer, ENCODE codeword,
+       UCI_DECODE result record
    * - 24-31
      - cand_addr
      - SEARCH candidate list
    * - 32-33
      - e_len
-     - DECODE rate-matched length E, ENCODE output length E_UCI
+     - DECODE rate-matched length E, ENCODE and UCI_DECODE rate-matched
+       length E_UCI
    * - 34-35
      - a_len
-     - DECODE and ENCODE payload length A, SEARCH first payload size
+     - DECODE, ENCODE and UCI_DECODE payload length A, SEARCH first payload
+       size
    * - 36-37
      - size1
      - SEARCH second payload size, 0 for none
@@ -524,70 +572,86 @@ be 0. Reserved bytes must be 0. A field that the opcode does not use must be
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 16 21 21 21 21
 
    * - Field
      - DECODE
      - SEARCH
      - ENCODE
+     - UCI_DECODE
    * - opcode
      - 1
      - 2
      - 3
+     - 4
    * - list_log2
      - 0 to 3
      - 0 to 3
      - 0
+     - 0 to 3
    * - rnti_count
      - 1 to 4
      - 1 to 4
+     - 0
      - 0
    * - src_addr
      - 16-byte aligned
      - 128-byte aligned
      - 16-byte aligned
+     - any byte address
    * - dst_addr
      - 32-byte aligned
      - 32-byte aligned
+     - 16-byte aligned
      - 16-byte aligned
    * - cand_addr
      - 0
      - 16-byte aligned
      - 0
+     - 0
    * - e_len
      - A + 24 to 8,192
      - 0
+     - see the ENCODE rule
      - see the ENCODE rule
    * - a_len
      - 1 to 140
      - 1 to 140
      - 12 to 1,706
+     - 12 to 1,706
    * - size1
      - 0
      - 0, or 1 to 140
+     - 0
      - 0
    * - cce_count
      - 0
      - 1 to 256
      - 0
+     - 0
    * - cand_count
      - 0
      - 1 to 64
+     - 0
      - 0
    * - threshold
      - any
      - any
      - 0
+     - 0
    * - rnti[i], i < rnti_count
      - any
      - any
+     - unused
      - unused
    * - rnti[i], i >= rnti_count
      - 0
      - 0
      - 0
+     - 0
 
-An opcode other than 1, 2 or 3 makes the descriptor malformed. A payload
+An opcode other than 1 to 4 makes the descriptor malformed, and so does
+opcode 4 in a build whose BUILD.UCI_DEC is 0. A DECODE or SEARCH payload
 shorter than 12 bits is decoded as given, without the zero padding of TS
 38.212 section 7.3.1.
 
@@ -645,6 +709,11 @@ The descriptor is malformed when K_r + nPC > E_r or E_r > 8,192. For
 example A = 1706 needs E of at least 1,728 and allows E up to 16,385, and A
 = 12 needs E of at least 21.
 
+A UCI_DECODE descriptor is checked by the same rule, and the segments it
+defines are those that the decoder runs. With C = 2 and an odd A, the filler
+bit belongs to segment 0 as in the encoder. A one-segment job has no filler
+bit, whatever A is.
+
 Memory layouts
 --------------
 
@@ -669,6 +738,17 @@ Candidate list
 ENCODE payload
    Payload bit a\ :sub:`i` is bit i mod 8 of byte i / 8 from src_addr. Bits
    at and above A are ignored. The payload is read in whole 16-byte units.
+
+UCI_DECODE LLR buffer
+   E_UCI bytes from src_addr, which can be any byte address, one LLR a byte
+   in the format of the DECODE LLR buffer. Byte i holds the LLR of the bit
+   that an ENCODE job with the same A and E_UCI writes as its output bit i.
+   Segment r of C therefore takes the E_r = floor(E_UCI / C) bytes from byte
+   r E_r, and with C = 2 and an odd E_UCI the last byte is ignored. Each
+   segment is read as a gather of its own, in whole 16-byte units from the
+   unit that holds its first byte to the unit that holds its last. Up to 15
+   bytes before src_addr and up to 15 bytes past a segment's last byte are
+   read, and a unit that holds bytes of both segments is read twice.
 
 ENCODE codeword
    The E_UCI output bits of TS 38.212 section 6.3.1, after rate matching,
@@ -727,6 +807,49 @@ pass, the hit with the lower absolute metric is kept, ties going to the size
 in a_len. The kept hit is then dropped if its start CCE, payload size and
 RNTI equal those of a hit already written, and the candidate reports no hit
 even when its other size passed.
+
+UCI_DECODE result
+~~~~~~~~~~~~~~~~~
+
+A UCI_DECODE job whose segments all pass their CRC writes one record at
+dst_addr, a 16-byte header followed by the payload. The record is
+16 (1 + ceil(A / 128)) bytes, at most 240, and every byte of it is written.
+A job with a failing segment writes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bytes
+     - Field
+     - Value
+   * - 0-3
+     - abs_metric0
+     - Absolute path metric of segment 0's winner (20 bits, upper bits 0)
+   * - 4-7
+     - abs_metric1
+     - Absolute path metric of segment 1's winner, 0 when C = 1
+   * - 8-9
+     - a_len
+     - Payload length A
+   * - 10
+     - seg_count
+     - Number of segments C, 1 or 2
+   * - 11-15
+     - reserved
+     - 0
+   * - from 16
+     - payload
+     - Payload bit a\ :sub:`i` in bit i mod 8 of byte 16 + i / 8, bits at
+       and above A and the bytes after the payload 0
+
+A segment's payload bits are its decoded bits ahead of the CRC. With C = 1
+they are a\ :sub:`0` to a\ :sub:`A-1`. With C = 2 each segment carries
+ceil(A / 2) bits. For an even A, segment 0 gives a\ :sub:`0` to
+a\ :sub:`A/2-1` and segment 1 gives a\ :sub:`A/2` to a\ :sub:`A-1`. For an
+odd A, the first bit of segment 0 is the filler bit, which is not written,
+so segment 0 gives a\ :sub:`0` to a\ :sub:`(A-3)/2` and segment 1 gives
+a\ :sub:`(A-1)/2` to a\ :sub:`A-1`.
 
 Completion ring
 ---------------
@@ -810,7 +933,8 @@ Statuses
      - Meaning
    * - 0x00
      - STATUS_OK
-     - The job ran to its end. A DECODE with hit_count 0 found no hit.
+     - The job ran to its end. A DECODE with hit_count 0 found no hit, and a
+       UCI_DECODE with hit_count 0 had a segment that failed its CRC.
    * - 0x01
      - STATUS_BAD_DESC
      - Malformed descriptor or candidate list, nothing decoded
@@ -888,7 +1012,7 @@ Error handling
      - Completion with STATUS_DESC_FETCH, tag taken from the data read
    * - Error response on an LLR, candidate list or payload read
      - The job stops and completes with STATUS_BUS_ERR, hit_count counting
-       the hits already written
+       the hits already written. A UCI_DECODE writes no result.
    * - Error response on a hit, result or codeword write
      - The job completes with STATUS_BUS_ERR
    * - Error response on a completion write
@@ -950,17 +1074,20 @@ order, and so are streams with beats ready for their clients.
 Every beat and every write response is accepted, also for an aborted job. A
 job's completion is written only after every data write of that job has its
 write response. Descriptor reads are 64 bytes (4 beats), and the gather
-reads each CCE block as one read of 7 beats.
+reads each CCE block as one read of 7 beats. The gather of a UCI_DECODE
+segment starts at the 16-byte unit that holds the segment's first LLR,
+whatever its offset in that unit.
 
-A completion record is written as one burst of one beat, and a result or hit
-record as one burst of two beats, with all strobes set. The alignment of
-CPL_BASE and dst_addr keeps every record inside one 256-byte block. A
-codeword of ceil(E_UCI / 128) beats is written from dst_addr as consecutive
-bursts in address order, each of which ends at a 256-byte boundary or at the
-end of the codeword. Its byte enables are those of the Uplink encoder
-chapter (section Concatenation and output). For example, a codeword of 64
-beats that starts 16 bytes past a 256-byte boundary is written as bursts of
-15, 16, 16, 16 and 1 beats.
+A completion record is written as one burst of one beat, and a DECODE result
+or hit record as one burst of two beats, with all strobes set. The alignment
+of CPL_BASE and dst_addr keeps each of these records inside one 256-byte
+block. A codeword of ceil(E_UCI / 128) beats and a UCI_DECODE result record
+of 1 + ceil(A / 128) beats are written from dst_addr as consecutive bursts in
+address order, each of which ends at a 256-byte boundary or at the end of the
+data. The byte enables of a codeword are those of the Uplink encoder chapter
+(section Concatenation and output), and every strobe of a UCI_DECODE result
+is set. For example, a codeword of 64 beats that starts 16 bytes past a
+256-byte boundary is written as bursts of 15, 16, 16, 16 and 1 beats.
 
 Concurrent events
 -----------------
@@ -1016,3 +1143,29 @@ outcome is as follows.
        arrived.
    * - A register read and a register write in one cycle
      - The read returns the value from before the write
+   * - The verdicts of both segments of a UCI_DECODE arrive in one cycle,
+       one from each list engine
+     - Both are taken and committed in segment order, and the result is
+       written once, after the second commit
+   * - Segment 1's verdict of a UCI_DECODE arrives while segment 0 decodes
+     - It waits, and the result is written after segment 0's verdict if
+       both segments pass
+   * - A segment of a UCI_DECODE fails while the other decodes
+     - The other decodes to its verdict. No result is written, and the job
+       completes with STATUS_OK and hit_count 0 after that verdict.
+   * - Abort of the ring of a UCI_DECODE, or an error response on its LLR
+       reads, with one segment's verdict in and the other segment running
+     - The running decode is stopped and no result is written. The job gets
+       exactly one completion, STATUS_ABORTED or STATUS_BUS_ERR with
+       hit_count 0, once both list engines have let go of it.
+   * - Abort or bus error of a UCI_DECODE in the cycle its second verdict is
+       committed
+     - The stop wins. The verdict is discarded and no result is written.
+   * - Abort of a UCI_DECODE after its result write was issued
+     - The write is completed, and the job completes with STATUS_ABORTED and
+       hit_count 1
+   * - A UCI_DECODE dispatched while a SEARCH still decodes
+     - Its segments are assigned behind the search's hypotheses and can
+       decode beside them. The search completes first.
+   * - A UCI_DECODE and an ENCODE held in one cycle
+     - Both are dispatched, each to its engine
