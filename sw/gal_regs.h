@@ -42,6 +42,7 @@
 #define GAL_BUILD_RINGS_MASK      0x0000F000u
 #define GAL_BUILD_ENGINES_SHIFT   16u
 #define GAL_BUILD_ENGINES_MASK    0x000F0000u
+#define GAL_BUILD_UCI_DEC         0x00100000u
 
 #define GAL_CTRL_RUN 0x1u
 
@@ -72,7 +73,8 @@
 enum gal_opcode {
     GAL_OP_DECODE = 1,
     GAL_OP_SEARCH = 2,
-    GAL_OP_ENCODE = 3
+    GAL_OP_ENCODE = 3,
+    GAL_OP_UCI_DECODE = 4
 };
 
 enum gal_status {
@@ -121,6 +123,15 @@ struct gal_hit {
     uint8_t payload[20];
 };
 
+/* record of a UCI_DECODE job, 16 * (1 + ceil(a_len / 128)) bytes of it written */
+struct gal_uci_result {
+    uint32_t abs_metric[2];
+    uint16_t a_len;
+    uint8_t seg_count;
+    uint8_t reserved_11[5];
+    uint8_t payload[224];
+};
+
 struct gal_cpl {
     uint32_t tag;
     uint16_t slot;
@@ -156,6 +167,12 @@ struct gal_cpl {
 #define GAL_CCE_BYTES  128u
 #define GAL_CCE_LLRS   108u
 
+#define GAL_UCI_HEADER_BYTES     16u
+#define GAL_UCI_PAYLOAD_BITS_MAX 1706u
+#define GAL_UCI_RESULT_BYTES(a_len) \
+    (GAL_UCI_HEADER_BYTES * (1u + ((uint32_t)(a_len) + 127u) / 128u))
+#define GAL_UCI_RESULT_BYTES_MAX GAL_UCI_RESULT_BYTES(GAL_UCI_PAYLOAD_BITS_MAX)
+
 _Static_assert(sizeof(struct gal_desc) == GAL_DESC_BYTES, "descriptor size");
 _Static_assert(offsetof(struct gal_desc, tag) == 4, "descriptor tag");
 _Static_assert(offsetof(struct gal_desc, src_addr) == 8, "descriptor src_addr");
@@ -170,6 +187,11 @@ _Static_assert(sizeof(struct gal_cand_entry) == GAL_CAND_BYTES, "candidate size"
 _Static_assert(sizeof(struct gal_hit) == GAL_HIT_BYTES, "hit record size");
 _Static_assert(offsetof(struct gal_hit, cand_index) == 8, "hit cand_index");
 _Static_assert(offsetof(struct gal_hit, payload) == 12, "hit payload");
+_Static_assert(sizeof(struct gal_uci_result) == GAL_UCI_RESULT_BYTES_MAX, "uci result size");
+_Static_assert(offsetof(struct gal_uci_result, a_len) == 8, "uci result a_len");
+_Static_assert(offsetof(struct gal_uci_result, seg_count) == 10, "uci result seg_count");
+_Static_assert(offsetof(struct gal_uci_result, payload) == GAL_UCI_HEADER_BYTES,
+               "uci result payload");
 _Static_assert(sizeof(struct gal_cpl) == GAL_CPL_BYTES, "completion size");
 _Static_assert(offsetof(struct gal_cpl, ring_phase) == 6, "completion ring and phase");
 _Static_assert(offsetof(struct gal_cpl, hit_count) == 8, "completion hit_count");
