@@ -467,12 +467,12 @@ Its segments, their codes and their LLRs are those that the `ENCODE validity
 rule`_ and the UCI_DECODE LLR buffer of `Memory layouts`_ define. When C is
 2, the two segments can decode at once, one on each list engine, and their
 verdicts can arrive in either order. They are committed in segment order like
-the hypotheses of any other job. Once both are committed, the job writes its
-`UCI_DECODE result`_ if every segment passed its CRC, and writes nothing
-otherwise. A segment that fails does not cut the other one short, and the
-job completes after the later of the two verdicts. hit_count is 1 when the
-job issued its result write and 0 otherwise, and a job that runs to its end
-completes with STATUS_OK either way.
+the hypotheses of any other job. Once every segment's verdict is committed,
+the job writes its `UCI_DECODE result`_ if every segment passed its CRC, and
+writes nothing otherwise. A segment that fails does not cut the other one
+short, and the job completes after the later of the verdicts. hit_count is 1
+when the job issued its result write and 0 otherwise, and a job that runs to
+its end completes with STATUS_OK either way.
 
 A UCI_DECODE stops on an abort or an error response as a DECODE does. A stop
 taken before the result write is issued leaves the result unwritten, also
