@@ -282,6 +282,10 @@ RTL, which neither changed.
 Failing tests that stay in the suite are listed in `dv/known_failures.txt`
 and `dv/formal/known_failures.txt`.
 
+- Uplink decoding (UCI_DECODE, the build `basestation` with decoder N up to
+  1,024) is specified in the Interface chapter but not yet built. No RTL
+  decodes uplink codes, so opcode 4 is malformed in every build today, and
+  the design review's findings DR16 and DR18 to DR20 have no test yet.
 - The noise-only decode time in a blind search sits at its 45% target at
   level 4, and `top.search_noise_time` (listed) fails there. Over 200
   hypotheses of each kind (`test-top-search-noise`) list engines 0 and 1
