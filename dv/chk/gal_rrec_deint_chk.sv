@@ -1,7 +1,7 @@
 module gal_rrec_deint_chk #(
-    parameter  int unsigned Lanes = 16,
-    parameter  int unsigned LlrW = 6,
-    parameter  int unsigned EMax = 8192,
+    parameter int unsigned Lanes = 16,
+    parameter int unsigned LlrW = 6,
+    parameter int unsigned EMax = 8192,
     localparam int unsigned LaneW = $clog2(Lanes),
     localparam int unsigned CountW = $clog2(Lanes + 1),
     localparam int unsigned SegEW = $clog2(EMax + 1),
@@ -16,19 +16,19 @@ module gal_rrec_deint_chk #(
     input logic [SegEW-1:0] seg_e,
     input logic [LaneW-1:0] seg_first,
 
-    input logic                       in_valid,
-    input logic                       in_ready,
-    input logic [Lanes-1:0][LlrW-1:0] in_llr,
-    input logic [CountW-1:0]          in_count,
-    input logic                       in_last,
-    input logic                       in_err,
+    input logic                        in_valid,
+    input logic                        in_ready,
+    input logic [ Lanes-1:0][LlrW-1:0] in_llr,
+    input logic [CountW-1:0]           in_count,
+    input logic                        in_last,
+    input logic                        in_err,
 
-    input logic                       out_valid,
-    input logic                       out_ready,
-    input logic [Lanes-1:0][LlrW-1:0] out_llr,
-    input logic [CountW-1:0]          out_count,
-    input logic                       out_last,
-    input logic                       out_err,
+    input logic                        out_valid,
+    input logic                        out_ready,
+    input logic [ Lanes-1:0][LlrW-1:0] out_llr,
+    input logic [CountW-1:0]           out_count,
+    input logic                        out_last,
+    input logic                        out_err,
 
     input logic [  CountW-1:0] wr_count,
     input logic [  CountW-1:0] rd_count,
@@ -50,11 +50,11 @@ module gal_rrec_deint_chk #(
   logic [SegEW:0] out_total;
   logic [CountW-1:0] in_lanes;
 
-  assign seg_take = seg_valid && seg_ready;
-  assign in_take = in_valid && in_ready;
-  assign out_take = out_valid && out_ready;
-  assign in_lanes = first_q ? in_count - CountW'(first_lane_q) : in_count;
-  assign in_total = in_total_q + (SegEW + 1)'(in_lanes);
+  assign seg_take  = seg_valid && seg_ready;
+  assign in_take   = in_valid && in_ready;
+  assign out_take  = out_valid && out_ready;
+  assign in_lanes  = first_q ? in_count - CountW'(first_lane_q) : in_count;
+  assign in_total  = in_total_q + (SegEW + 1)'(in_lanes);
   assign out_total = out_total_q + (SegEW + 1)'(out_count);
 
   // handshakes
@@ -133,7 +133,8 @@ module gal_rrec_deint_chk #(
 
   in_within_segment :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_take |-> open_q && (in_last ? in_total == (SegEW + 1)'(e_q) : in_total < (SegEW + 1)'(e_q)))
+      in_take |-> open_q
+          && (in_last ? in_total == (SegEW + 1)'(e_q) : in_total < (SegEW + 1)'(e_q)))
   else $error("gal_rrec_deint_chk: received LLRs do not end with the last beat at E");
 
   out_whole_beats :
@@ -143,7 +144,8 @@ module gal_rrec_deint_chk #(
 
   out_within_segment :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_take |-> open_q && (out_last ? out_total == (SegEW + 1)'(e_q) : out_total < (SegEW + 1)'(e_q)))
+      out_take |-> open_q
+          && (out_last ? out_total == (SegEW + 1)'(e_q) : out_total < (SegEW + 1)'(e_q)))
   else $error("gal_rrec_deint_chk: deinterleaved LLRs do not end with the last beat at E");
 
   // staging memory is written and read in separate phases
@@ -153,7 +155,8 @@ module gal_rrec_deint_chk #(
 
   windows_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_held <= InHeldW'(2 * Lanes) && out_held <= reserved_q && reserved_q <= OutHeldW'(4 * Lanes))
+      in_held <= InHeldW'(2 * Lanes) && out_held <= reserved_q
+          && reserved_q <= OutHeldW'(4 * Lanes))
   else $error("gal_rrec_deint_chk: window holds more than its slots");
 
   pops_held :
@@ -167,6 +170,4 @@ bind gal_rrec_deint gal_rrec_deint_chk #(
     .Lanes(Lanes),
     .LlrW (LlrW),
     .EMax (EMax)
-) u_chk (
-    .*
-);
+) u_chk (.*);

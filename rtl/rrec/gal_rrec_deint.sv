@@ -1,10 +1,10 @@
 module gal_rrec_deint #(
-    parameter  int unsigned Lanes = 16,
-    parameter  int unsigned LlrW = 6,
-    parameter  int unsigned EMax = 8192,
-    localparam int unsigned LaneW = $clog2(Lanes),
+    parameter  int unsigned Lanes  = 16,
+    parameter  int unsigned LlrW   = 6,
+    parameter  int unsigned EMax   = 8192,
+    localparam int unsigned LaneW  = $clog2(Lanes),
     localparam int unsigned CountW = $clog2(Lanes + 1),
-    localparam int unsigned SegEW = $clog2(EMax + 1)
+    localparam int unsigned SegEW  = $clog2(EMax + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,14 +16,14 @@ module gal_rrec_deint #(
 
     input  logic                        in_valid,
     output logic                        in_ready,
-    input  logic [Lanes-1:0][LlrW-1:0]  in_llr,
+    input  logic [ Lanes-1:0][LlrW-1:0] in_llr,
     input  logic [CountW-1:0]           in_count,
     input  logic                        in_last,
     input  logic                        in_err,
 
     output logic                        out_valid,
     input  logic                        out_ready,
-    output logic [Lanes-1:0][LlrW-1:0]  out_llr,
+    output logic [ Lanes-1:0][LlrW-1:0] out_llr,
     output logic [CountW-1:0]           out_count,
     output logic                        out_last,
     output logic                        out_err
@@ -76,7 +76,7 @@ module gal_rrec_deint #(
   // ceil(length / Lanes) addresses each, which sums to (q + 1) * (Lanes / 2 * q + r).
   function automatic logic [BankAddrW-1:0] row_base(logic [SideW-1:0] v);
     logic [BlockW-1:0] q;
-    logic [LaneW-1:0] r;
+    logic [ LaneW-1:0] r;
     q = BlockW'(v >> LaneW);
     r = v[LaneW-1:0];
     return BankAddrW'((BankAddrW'(q) + BankAddrW'(1)) * (BankAddrW'(q) * BankAddrW'(Lanes / 2)
@@ -158,7 +158,8 @@ module gal_rrec_deint #(
   // the side is one more than the largest t with t(t + 1) / 2 below E
   assign null_count = found_tri_next + TriW'(found_next) + TriW'(1) - TriW'(e_q);
   assign last_row = side_q - SideW'(1) - SideW'(found_q);
-  assign last_len = SideW'(found_q) + SideW'(1) - SideW'(key_q - (TriW + 1)'(1) - (TriW + 1)'(found_tri_q));
+  assign last_len = SideW'(found_q) + SideW'(1)
+      - SideW'(key_q - (TriW + 1)'(1) - (TriW + 1)'(found_tri_q));
 
   // control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -299,7 +300,7 @@ module gal_rrec_deint #(
     end
   end
 
-  assign wr_col_end = wr_walk_q && (wr_count != '0) && (SideW'(wr_count) == wr_left);
+  assign wr_col_end  = wr_walk_q && (wr_count != '0) && (SideW'(wr_count) == wr_left);
   assign wr_col_next = (state_q == DEINT_LOAD) ? '0 : wr_col_q + SideW'(1);
 
   always_comb begin
@@ -332,7 +333,7 @@ module gal_rrec_deint #(
   end
 
   // row walk
-  assign rd_left = rd_len_q - rd_col_q;
+  assign rd_left   = rd_len_q - rd_col_q;
   assign rd_credit = reserved_q - OutHeldW'(out_pop) + OutHeldW'(Lanes) <= OutHeldW'(OutSlots);
   always_comb begin
     rd_count = '0;
@@ -345,27 +346,27 @@ module gal_rrec_deint #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_walk_q <= 1'b0;
-      rd_row_q <= '0;
-      rd_col_q <= '0;
-      rd_len_q <= '0;
-      rd_span_q <= '0;
-      rd_base_q <= '0;
+      rd_walk_q  <= 1'b0;
+      rd_row_q   <= '0;
+      rd_col_q   <= '0;
+      rd_len_q   <= '0;
+      rd_span_q  <= '0;
+      rd_base_q  <= '0;
       reserved_q <= '0;
     end else begin
       reserved_q <= reserved_q - OutHeldW'(out_pop) + OutHeldW'(rd_count);
       if (state_q == DEINT_DRAIN && drain_q == DrainW'(1)) begin
         rd_walk_q <= 1'b1;
-        rd_row_q <= '0;
-        rd_col_q <= '0;
-        rd_len_q <= (last_row_q == '0) ? last_len_q : side_q;
+        rd_row_q  <= '0;
+        rd_col_q  <= '0;
+        rd_len_q  <= (last_row_q == '0) ? last_len_q : side_q;
         rd_span_q <= side_q - SideW'(1);
         rd_base_q <= row_base(side_q - SideW'(1));
       end else if (rd_row_end) begin
         rd_walk_q <= rd_row_q != last_row_q;
-        rd_row_q <= rd_row_q + SideW'(1);
-        rd_col_q <= '0;
-        rd_len_q <= (rd_row_q + SideW'(1) == last_row_q) ? last_len_q : rd_span_q;
+        rd_row_q  <= rd_row_q + SideW'(1);
+        rd_col_q  <= '0;
+        rd_len_q  <= (rd_row_q + SideW'(1) == last_row_q) ? last_len_q : rd_span_q;
         rd_span_q <= rd_span_q - SideW'(1);
         rd_base_q <= rd_base_q - ((BankAddrW'(rd_span_q) + BankAddrW'(Lanes - 1)) >> LaneW);
       end else if (rd_count != '0) begin
@@ -380,20 +381,20 @@ module gal_rrec_deint #(
       .SideW    (SideW),
       .BankDepth(BankDepth)
   ) u_banks (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wr_count    (wr_count),
-      .wr_side     (side_q),
-      .wr_row      (wr_row_q),
-      .wr_col      (wr_col_q),
-      .wr_llr      (in_front),
-      .rd_count    (rd_count),
-      .rd_skew     (rd_row_q[LaneW-1:0] + rd_col_q[LaneW-1:0]),
-      .rd_col      (rd_col_q),
-      .rd_base     (rd_base_q),
-      .rd_valid    (rd_valid),
-      .rd_lanes    (rd_lanes),
-      .rd_llr      (rd_llr)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_count(wr_count),
+      .wr_side (side_q),
+      .wr_row  (wr_row_q),
+      .wr_col  (wr_col_q),
+      .wr_llr  (in_front),
+      .rd_count(rd_count),
+      .rd_skew (rd_row_q[LaneW-1:0] + rd_col_q[LaneW-1:0]),
+      .rd_col  (rd_col_q),
+      .rd_base (rd_base_q),
+      .rd_valid(rd_valid),
+      .rd_lanes(rd_lanes),
+      .rd_llr  (rd_llr)
   );
 
   gal_rrec_deint_window #(
@@ -415,9 +416,9 @@ module gal_rrec_deint #(
   assign out_final = (state_q == DEINT_DONE) && (reserved_q == out_held);
   assign out_valid = (out_held >= OutHeldW'(Lanes)) || (out_final && out_held != '0);
   assign out_count = (out_held >= OutHeldW'(Lanes)) ? CountW'(Lanes) : CountW'(out_held);
-  assign out_last = out_final && (out_held <= OutHeldW'(Lanes));
-  assign out_err = err_q;
-  assign out_pop = out_take ? out_count : '0;
+  assign out_last  = out_final && (out_held <= OutHeldW'(Lanes));
+  assign out_err   = err_q;
+  assign out_pop   = out_take ? out_count : '0;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin

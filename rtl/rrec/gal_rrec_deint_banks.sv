@@ -1,8 +1,8 @@
 module gal_rrec_deint_banks #(
-    parameter  int unsigned Lanes = 16,
-    parameter  int unsigned LlrW = 6,
-    parameter  int unsigned SideW = 8,
-    parameter  int unsigned BankDepth = 576,
+    parameter int unsigned Lanes = 16,
+    parameter int unsigned LlrW = 6,
+    parameter int unsigned SideW = 8,
+    parameter int unsigned BankDepth = 576,
     localparam int unsigned LaneW = $clog2(Lanes),
     localparam int unsigned CountW = $clog2(Lanes + 1),
     localparam int unsigned BankAddrW = $clog2(BankDepth)
@@ -10,11 +10,11 @@ module gal_rrec_deint_banks #(
     input logic clk,
     input logic rst_n,
 
-    input logic [ CountW-1:0]           wr_count,
-    input logic [  SideW-1:0]           wr_side,
-    input logic [  SideW-1:0]           wr_row,
-    input logic [  SideW-1:0]           wr_col,
-    input logic [  Lanes-1:0][LlrW-1:0] wr_llr,
+    input logic [CountW-1:0]           wr_count,
+    input logic [ SideW-1:0]           wr_side,
+    input logic [ SideW-1:0]           wr_row,
+    input logic [ SideW-1:0]           wr_col,
+    input logic [ Lanes-1:0][LlrW-1:0] wr_llr,
 
     input logic [   CountW-1:0] rd_count,
     input logic [    LaneW-1:0] rd_skew,
@@ -31,7 +31,7 @@ module gal_rrec_deint_banks #(
   // first bank address of a row of length v + 1, as in gal_rrec_deint
   function automatic logic [BankAddrW-1:0] row_base(logic [SideW-1:0] v);
     logic [BlockW-1:0] q;
-    logic [LaneW-1:0] r;
+    logic [ LaneW-1:0] r;
     q = v[SideW-1:LaneW];
     r = v[LaneW-1:0];
     return BankAddrW'((BankAddrW'(q) + BankAddrW'(1)) * (BankAddrW'(q) * BankAddrW'(Lanes / 2)
@@ -127,9 +127,9 @@ module gal_rrec_deint_banks #(
     for (int b = 0; b < Lanes; b++) begin
       logic [LaneW-1:0] m;
       m = LaneW'(b) - wr_skew_s2;
-      bank_wr_en[b]   = lane_en_s2[m];
+      bank_wr_en[b] = lane_en_s2[m];
       bank_wr_addr[b] = lane_addr_s2[m];
-      bank_wr_llr[b]  = lane_llr_s2[m];
+      bank_wr_llr[b] = lane_llr_s2[m];
     end
   end
 
@@ -152,7 +152,7 @@ module gal_rrec_deint_banks #(
   always_comb begin
     for (int b = 0; b < Lanes; b++) begin
       logic [LaneW-1:0] m;
-      logic [LaneW:0] offset;
+      logic [  LaneW:0] offset;
       m = LaneW'(b) - rd_skew;
       offset = {1'b0, rd_col[LaneW-1:0]} + {1'b0, m};
       bank_rd_en[b] = rd_take && (CountW'(m) < rd_count);
@@ -163,14 +163,14 @@ module gal_rrec_deint_banks #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_rd_en_s1 <= '0;
-      rd_valid_s1 <= 1'b0;
-      rd_valid_s2 <= 1'b0;
-      rd_valid_s3 <= 1'b0;
+      rd_valid_s1   <= 1'b0;
+      rd_valid_s2   <= 1'b0;
+      rd_valid_s3   <= 1'b0;
     end else begin
       bank_rd_en_s1 <= bank_rd_en;
-      rd_valid_s1 <= rd_take;
-      rd_valid_s2 <= rd_valid_s1;
-      rd_valid_s3 <= rd_valid_s2;
+      rd_valid_s1   <= rd_take;
+      rd_valid_s2   <= rd_valid_s1;
+      rd_valid_s3   <= rd_valid_s2;
     end
   end
 

@@ -1,16 +1,16 @@
 module gal_rrec_deint_window #(
-    parameter  int unsigned Lanes = 16,
-    parameter  int unsigned LlrW = 6,
-    parameter  int unsigned Slots = 32,
+    parameter  int unsigned Lanes  = 16,
+    parameter  int unsigned LlrW   = 6,
+    parameter  int unsigned Slots  = 32,
     localparam int unsigned CountW = $clog2(Lanes + 1),
-    localparam int unsigned HeldW = $clog2(Slots + 1)
+    localparam int unsigned HeldW  = $clog2(Slots + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                         push_valid,
-    input logic [CountW-1:0]            push_count,
-    input logic [ Lanes-1:0][LlrW-1:0]  push_llr,
+    input logic                        push_valid,
+    input logic [CountW-1:0]           push_count,
+    input logic [ Lanes-1:0][LlrW-1:0] push_llr,
 
     input logic [CountW-1:0] pop_count,
 

@@ -120,7 +120,9 @@ module gal_rrec_deint_tb;
       int lane0 = (beat == 0) ? first : 0;
       int take = Lanes - lane0;
       if (take > e - sent) take = e - sent;
-      while ($urandom_range(99) < in_gap_percent) begin
+      while ($urandom_range(
+          99
+      ) < in_gap_percent) begin
         in_valid = 1'b0;
         @(negedge clk);
       end
@@ -131,8 +133,8 @@ module gal_rrec_deint_tb;
         in_llr[lane0+l] = LlrW'(received[sent+l]);
       end
       in_count = CountW'(lane0 + take);
-      in_last = (sent + take == e);
-      in_err = err_beat && beat == 1;
+      in_last  = (sent + take == e);
+      in_err   = err_beat && beat == 1;
       in_valid = 1'b1;
       do begin
         #1 taken = in_ready;
@@ -143,7 +145,7 @@ module gal_rrec_deint_tb;
       beat++;
     end
     in_valid = 1'b0;
-    in_last = 1'b0;
+    in_last  = 1'b0;
   endtask
 
   task automatic collect(input int e, input int expected[], input bit err_beat);
@@ -158,8 +160,8 @@ module gal_rrec_deint_tb;
           if (got + l >= e) begin
             error($sformatf("E=%0d: LLR %0d past the segment", e, got + l));
           end else if (int'(out_llr[l]) != expected[got+l]) begin
-            error($sformatf("E=%0d: LLR %0d is %0d, expected %0d", e, got + l, out_llr[l],
-                            expected[got+l]));
+            error($sformatf(
+                  "E=%0d: LLR %0d is %0d, expected %0d", e, got + l, out_llr[l], expected[got+l]));
           end
         end
         checks++;
@@ -239,26 +241,25 @@ module gal_rrec_deint_tb;
     wr_cycles = 0;
     rd_cycles = 0;
     run_case(e, first, received, expected, 1'b0);
-    took = int'(last_take_cycle - first_take_cycle) + 1;
+    took   = int'(last_take_cycle - first_take_cycle) + 1;
     stalls = wr_cycles + rd_cycles - 2 * ((e + Lanes - 1) / Lanes);
     timed_cases++;
     checks++;
     if (took > budget) begin
       budget_misses++;
-      error($sformatf("E=%0d first %0d: front end %0d cycles, budget %0d", e, first, took,
-                      budget));
+      error($sformatf("E=%0d first %0d: front end %0d cycles, budget %0d", e, first, took, budget));
     end
     checks++;
     if (stalls > 2 * side) begin
       error($sformatf("E=%0d: %0d boundary stalls for side %0d", e, stalls, side));
     end
     if (budget - took < worst_margin) begin
-      worst_margin = budget - took;
+      worst_margin   = budget - took;
       worst_margin_e = e;
     end
     if (e == 1024 || e == 4096 || e == SegEMax || e == 1) begin
-      $display("rrec_deint timing E=%0d T=%0d first %0d: beats %0d, front end %0d cycles, budget %0d, boundary stalls %0d",
-               e, side, first, beats, took, budget, stalls);
+      $write("rrec_deint timing E=%0d T=%0d first %0d: beats %0d, ", e, side, first, beats);
+      $display("front end %0d cycles, budget %0d, boundary stalls %0d", took, budget, stalls);
     end
   endtask
 
@@ -305,9 +306,10 @@ module gal_rrec_deint_tb;
       count++;
     end
     $fclose(fd);
-    $display("rrec_deint cases %0d (%0d mid-beat), timed %0d, budget misses %0d, least margin %0d cycles at E=%0d, resets %0d, checks %0d",
-             count, mid_beat_cases, timed_cases, budget_misses, worst_margin, worst_margin_e,
-             resets_done, checks);
+    $write("rrec_deint cases %0d (%0d mid-beat), timed %0d, budget misses %0d, ", count,
+           mid_beat_cases, timed_cases, budget_misses);
+    $display("least margin %0d cycles at E=%0d, resets %0d, checks %0d", worst_margin,
+             worst_margin_e, resets_done, checks);
     if (errors == 0 && count > 0 && resets_done > 0) $display("TEST rrec_deint PASS");
     else $display("TEST rrec_deint FAIL (%0d errors)", errors);
     $finish;
