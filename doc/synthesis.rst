@@ -260,6 +260,47 @@ of 8a9da34, before the later changes to gal_enc_out, gal_enc_asm and the RAM
 wrappers.
 
 
+Channel deinterleaver
+---------------------
+
+``gal_rrec_deint``, the channel deinterleaver of uplink segments (Decoder
+algorithm chapter, section Channel deinterleaver), was synthesized alone by
+``make synth SYNTH_TOP=gal_rrec_deint NUM_CORES=2`` from the RTL of 93483c1,
+at the full size of 8,192 LLRs. It is not yet instantiated in gal_rrec, so
+the gal_rrec rows of this chapter do not contain it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Worst setup slack
+     - Cells
+     - Area (um^2)
+   * - gal_rrec_deint whole
+     - +337 ps, at the output ports
+     - 338,488
+     - 45,318
+   * - its own control, searches and walks
+     - +423 ps
+     - 3,484
+     - 400
+   * - gal_rrec_deint_banks (the 16 staging banks and their address and lane routing)
+     - +444 ps
+     - 320,651
+     - 43,332
+   * - input window
+     - +411 ps
+     - 5,188
+     - 579
+   * - output window
+     - +364 ps
+     - 9,165
+     - 1,007
+
+Each bank is 576 words of 6 bits (3,456 bits), under the 4,096 bits above
+which the RAM wrapper maps an array to macros, so the banks are flip-flops,
+19,377 cells each. They hold 55,296 bits for the 8,192 LLRs of a segment.
+
 Whole design at top-small
 -------------------------
 
