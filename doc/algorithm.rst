@@ -1613,6 +1613,269 @@ plus j). ``<flag>`` is its fail flag after the step, so on the last step of a
 node it includes that node's CRC update. ``ACC`` is the accumulator after the
 step's minimum subtraction.
 
+Uplink decoding
+---------------
+
+The build ``basestation`` also decodes the polar-coded uplink control
+information of TS 38.212 section 6.3.1 (UCI_DECODE jobs). It is built with
+``GAL_DEC_LOG_N_MAX=10`` and ``GAL_UCI_DECODE=1``, which set ``DecLogNMax``
+to 10 and the package constant ``UciDecode`` to 1. Every other build has
+``UciDecode`` = 0 and none of the logic of this section.
+
+An uplink code is decoded by the list decoder of the sections above. The
+f and g functions, the node classes and their list steps, the metric, the
+selection and the verdict's choice of the winner are unchanged. The
+uplink code differs in its construction (nmax = 10, no input interleaver,
+parity-check bits), in its CRC (CRC6 or CRC11 in natural order with no RNTI),
+in its rate recovery (the channel interleaver) and in having no metric
+abandonment. A job of two segments is decoded as two hypotheses, one per
+segment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - Mother code length N
+     - 32 to 1,024 (nmin = 5, nmax = 10)
+   * - Payload length A of the job
+     - 12 to 1,706 bits
+   * - Segments C
+     - 1 or 2
+   * - Segment length A'
+     - ceil(A / C), at most 1,012 bits with C = 1 and 853 with C = 2
+   * - CRC length L\ :sub:`CRC`
+     - 6 for A of 12 to 19, 11 for A of 20 or more
+   * - Code length K of a segment
+     - A' + L\ :sub:`CRC`, 18 to 1,023
+   * - Parity-check bits n\ :sub:`PC`
+     - 3 for A of 12 to 19, otherwise 0
+   * - Rate-matched length E\ :sub:`r` of a segment
+     - floor(E\ :sub:`UCI` / C), K + n\ :sub:`PC` to 8,192
+   * - List size L
+     - 1, 2, 4 or 8, chosen per job
+   * - Channel and internal LLRs, path metric, accumulator
+     - as for downlink codes
+
+The job is valid only under the ENCODE validity rule of the interface
+specification. Under that rule every segment has at least K + n\ :sub:`PC`
+positions outside its pre-frozen set.
+
+Segmentation and filler bit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job has C = 2 segments when A >= 1,013, or when A >= 360 and
+E\ :sub:`UCI` >= 1,088, and C = 1 otherwise (TS 38.212 section
+6.3.1.2.1). Both segments of a job have the same A', K and E\ :sub:`r`, so
+they share one code.
+
+Segment r takes the E\ :sub:`r` LLRs at bytes r * E\ :sub:`r` to
+(r + 1) * E\ :sub:`r` - 1 of the job's LLR buffer. With C = 2 and an odd
+E\ :sub:`UCI` the last byte of the buffer belongs to no segment and is not
+used.
+
+The filler bit exists only when C = 2 and A is odd. Segment 0 then carries
+it as its first bit c\ :sub:`0`, with the value 0, and its payload bits
+c\ :sub:`1` ... c\ :sub:`A'-1` are a\ :sub:`0` ... a\ :sub:`A'-2`. In every
+other case f = 0, and segment 0 carries a\ :sub:`0` ... a\ :sub:`A'-1`. In
+both cases segment 1 carries a\ :sub:`A-A'` ... a\ :sub:`A-1`, so with A odd
+its payload starts at payload bit (A - 1) / 2. A one-segment job has no
+filler bit, whatever its A. The filler bit is decided like any other
+information bit and takes part in the CRC check (see `Uplink CRC check`_).
+
+Uplink construction
+~~~~~~~~~~~~~~~~~~~
+
+The mother code length, the rate-matching mode, the sub-block interleaver J
+and the pre-frozen set Q\ :sub:`F,tmp` are those of `Code construction`_,
+with K and E\ :sub:`r` of the segment in place of K and E and with
+nmax = 10 in place of 9. Then:
+
+1. The reliability sequence of TS 38.212 Table 5.3.1.2-1, restricted to
+   indices below N and with Q\ :sub:`F,tmp` removed, gives the information
+   set Q\ :sub:`I` as its K + n\ :sub:`PC` most reliable indices. Every other
+   index is frozen.
+2. n\ :sub:`PC`\ :sup:`wm` = 1 when n\ :sub:`PC` = 3 and
+   E\ :sub:`r` - K + 3 > 192, and 0 otherwise.
+3. The n\ :sub:`PC` - n\ :sub:`PC`\ :sup:`wm` least reliable indices of
+   Q\ :sub:`I` are parity-check positions.
+4. When n\ :sub:`PC`\ :sup:`wm` = 1, one more parity-check position is taken
+   from the K most reliable indices of Q\ :sub:`I`. It is the index i with
+   the fewest ones in its binary form (the lowest row weight
+   2\ :sup:`w(i)`), and among equal weights the most reliable one.
+5. The remaining K indices of Q\ :sub:`I` are the data positions.
+
+With n\ :sub:`PC`\ :sup:`wm` = 1 the third least reliable index of
+Q\ :sub:`I` is therefore a data position, and the weight-chosen
+parity-check position can lie anywhere among the data positions.
+
+No input interleaver is applied (iIL = 0), so c\ :sub:`k` is placed at the
+k-th data position in ascending order and the decoding order of the
+information bits is their natural order. These are the rules by which the
+encoder places its bits (Uplink encoder, sections Frozen set and u vector),
+and gal_cons builds the same positions for both.
+
+Parity-check register
+~~~~~~~~~~~~~~~~~~~~~
+
+The parity-check bits follow the five-bit cyclic register y\ :sub:`0` ...
+y\ :sub:`4` of TS 38.212 section 5.3.1.2. It starts at zero. At each
+position i from 0 to N - 1, frozen positions included, it is first rotated
+(y\ :sub:`0` takes y\ :sub:`1`, y\ :sub:`1` takes y\ :sub:`2` and so on, and
+y\ :sub:`4` takes the old y\ :sub:`0`). Then a parity-check position has
+u\ :sub:`i` = y\ :sub:`0`, a data position XORs its bit into y\ :sub:`0`,
+and a frozen position leaves the register as it is. A parity-check bit is
+never folded into the register. Unrolled, the parity-check bit at position
+i is the XOR of the data bits at positions j < i with j = i mod 5.
+
+Each path slot holds its own register, which is part of the path state. At
+the start of a decode the register of slot 0 is zero, and a survivor
+inherits its parent's register with the rest of the slot state.
+
+The register is advanced once per node, after the node's last list step,
+from the u bits that each survivor decided for the node. Over a node of S
+positions starting at position b, the register first rotates by S mod 5,
+and then each data bit at local index k (position b + k) is XORed into one
+register bit:
+
+  y'\ :sub:`i` = y\ :sub:`(i + S) mod 5` XOR (XOR of u\ :sub:`b+k` over the
+  data positions b + k of the node with (k + 1 - S) mod 5 = i)
+
+This is exactly S single-position steps, because a data bit folded at
+position b + k has been rotated S - 1 - k more times by the end of the node.
+Every class obeys it, whatever its size. The u bits of a node are those of
+its final codeword (u = x F\ :sup:`(x)t`), and every codeword that a class
+decides has zero u bits at the node's frozen positions, so folding every u
+bit of a node other than a parity-check leaf gives the same register as
+folding only its data bits. A RATE0 node only rotates the register.
+
+A parity-check leaf at position b rotates the register by one and folds
+nothing. Its bit is the y\ :sub:`0` that results.
+
+Take the code A = 12, E\ :sub:`UCI` = 24 (N = 32, K = 18, shortening,
+n\ :sub:`PC` = 3, n\ :sub:`PC`\ :sup:`wm` = 0). Its data positions are 3, 5
+to 7, 9 to 15 and 17 to 23, and its parity-check positions are 4, 8 and 16.
+Its schedule starts with a REP node of 4 positions at 0, a parity-check leaf
+at 4, an information leaf at 5, a RATE1 node of 2 positions at 6 and a
+parity-check leaf at 8. For a path that decides u\ :sub:`3` = 1,
+u\ :sub:`5` = 0, u\ :sub:`6` = 1 and u\ :sub:`7` = 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - S
+     - Rotation
+     - Folded bits
+     - y\ :sub:`0` ... y\ :sub:`4` after the node
+   * - REP at 0
+     - 4
+     - 4
+     - u\ :sub:`3` into y\ :sub:`0`
+     - 1 0 0 0 0
+   * - parity-check leaf at 4
+     - 1
+     - 1
+     - none, u\ :sub:`4` = y\ :sub:`0` = 0
+     - 0 0 0 0 1
+   * - information leaf at 5
+     - 1
+     - 1
+     - u\ :sub:`5` into y\ :sub:`0`
+     - 0 0 0 1 0
+   * - RATE1 at 6
+     - 2
+     - 2
+     - u\ :sub:`6` into y\ :sub:`4`, u\ :sub:`7` into y\ :sub:`0`
+     - 1 1 0 0 1
+   * - parity-check leaf at 8
+     - 1
+     - 1
+     - none, u\ :sub:`8` = y\ :sub:`0` = 1
+     - 1 0 0 1 1
+
+Both parity-check bits agree with the unrolled form (u\ :sub:`4` has no data
+bit below it at a position of 4 mod 5, and u\ :sub:`8` = u\ :sub:`3`). For a
+node of 8 positions the rotation is 3 and the data bit at local index k goes
+into y\ :sub:`(k + 3) mod 5`. The register 1 0 1 1 0 ahead of a node at
+positions 16 to 23 with u\ :sub:`19` = 1, u\ :sub:`21` = 1, u\ :sub:`22` = 0
+and u\ :sub:`23` = 1 becomes 0 1 1 1 1.
+
+Uplink schedule
+~~~~~~~~~~~~~~~
+
+The schedule is built as in `Schedule`_, with one more class. A parity-check
+position is a leaf of class PCHECK (code 9 of ``gal_node_class_e``), which
+is emitted whatever the class-enable mask. A node that holds a parity-check
+position is never emitted at a level above 0, so the visit descends to every
+parity-check position, and the nodes beside that path are classified by the
+usual rules from their frozen and data positions. Each parity-check bit is
+therefore a single-bit leaf of its own, and every other node holds only
+frozen and data positions. A schedule holds up to N = 1,024 records.
+
+Parity-check leaf
+~~~~~~~~~~~~~~~~~
+
+A PCHECK leaf is decoded as a frozen bit whose value is the path's register
+bit. It takes one list step with one candidate, j = 0, per path. The
+candidate's bit is v = y\ :sub:`0` of the path's register after the leaf's
+rotation, and its increment is M(v) over the leaf LLR y, which is \|y\| when
+v != h(y) and 0 otherwise. With y = 0 the increment is 0 for either value.
+The leaf's codeword bit and u bit are both v, and v enters the partial sums
+like any decided bit. Its bit is not an information bit, so it is neither
+sent to the CRC check nor kept among the decided bits. For the reliability
+sum it counts as a frozen leaf, although uplink codes make no use of it.
+
+Uplink CRC check
+~~~~~~~~~~~~~~~~
+
+The information bits of a path are checked in decoding order, which for an
+uplink code is the natural order c\ :sub:`0` ... c\ :sub:`K-1`. The CRC
+generators are those of TS 38.212 section 5.1:
+
+* g\ :sub:`CRC6`\ (D) = D\ :sup:`6` + D\ :sup:`5` + 1
+* g\ :sub:`CRC11`\ (D) = D\ :sup:`11` + D\ :sup:`10` + D\ :sup:`9` +
+  D\ :sup:`5` + 1
+
+The CRC of a segment is computed over its A' bits, the filler bit included,
+with no leading ones and no RNTI mask. Its parity bits p\ :sub:`0`,
+p\ :sub:`1` and so on are the coefficients of the remainder from its highest
+power down (p\ :sub:`0` stands for D\ :sup:`5` in CRC6 and D\ :sup:`10` in
+CRC11), and c\ :sub:`A'+m` = p\ :sub:`m`. Each path
+holds an L\ :sub:`CRC`-bit state S, with bit d standing for the coefficient
+of D\ :sup:`d`, and a mismatch bit X.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - Decode start
+     - S = 0 and X = 0
+   * - Payload bit c\ :sub:`i` decided as 1 (i < A')
+     - S = S XOR col(i), where col(i) = D\ :sup:`K-1-i` mod g(D)
+   * - Filler bit c\ :sub:`0` decided as 1 (segment 0 with f = 1)
+     - X = 1, in addition to the update above
+   * - CRC bit c\ :sub:`A'+m` decided (m < L\ :sub:`CRC`)
+     - X = 1 when the bit differs from bit L\ :sub:`CRC` - 1 - m of S
+   * - Last CRC bit c\ :sub:`K-1` applied
+     - the path is flagged when X = 1
+
+In natural order every CRC bit follows every payload bit, so S is complete
+when the first CRC bit arrives. A path is flagged only at the last CRC bit,
+never earlier, so the flag and the early end depend only on the node that
+holds c\ :sub:`K-1`. That node is the one holding the highest data
+position. The flag is sticky and a survivor inherits it, as for downlink
+codes.
+
+The bits of a node are applied in ascending u index after the node's last
+list step, to its survivors, and only the bits of data positions are
+applied. When, after that update, every valid path is flagged, the decode
+ends at once with no hit, as in `Distributed CRC check`_. The metric
+abandonment rule is off for uplink codes. A UCI_DECODE job carries no
+threshold, gal_crc takes theta = 0, and a decode ends early only on its
+flags.
+
 Uplink encoding
 ---------------
 
