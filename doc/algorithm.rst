@@ -1876,6 +1876,227 @@ abandonment rule is off for uplink codes. A UCI_DECODE job carries no
 threshold, gal_crc takes theta = 0, and a decode ends early only on its
 flags.
 
+Uplink rate recovery
+~~~~~~~~~~~~~~~~~~~~
+
+The E\ :sub:`r` LLRs of a segment reach the decoder in received order as
+f\ :sub:`0` ... f\ :sub:`Er-1`, each in the byte format of the DECODE LLR
+buffer and sign-extended from 6 to 8 bits. The channel deinterleaver turns
+them into the rate-matched LLRs e\ :sub:`0` ... e\ :sub:`Er-1`, which then
+go through bit selection and sub-block deinterleaving as in `Rate
+recovery`_, at N up to 1,024.
+
+The channel interleaver of TS 38.212 section 5.4.1.3 (iBIL = 1) uses the
+smallest T with T(T + 1)/2 >= E\ :sub:`r`, which is at most 128. Its
+triangle has T rows, and row i has the T - i cells (i, 0) to
+(i, T - 1 - i). Cell (i, j) holds e\ :sub:`k` with
+k = iT - i(i - 1)/2 + j when k < E\ :sub:`r` and is empty otherwise, so the
+rows hold e\ :sub:`0`, e\ :sub:`1` and so on in order. The cells are sent
+column by column, j from 0 to T - 1 and within a column i from 0 up, and
+the empty cells are skipped. In a column k grows with i, so the filled
+cells of column j are its rows 0 to h\ :sub:`j` - 1. The deinterleaver
+therefore takes
+
+  e\ :sub:`k` = f\ :sub:`r`, with r = h\ :sub:`0` + ... + h\ :sub:`j-1` + i,
+
+for the cell (i, j) of k. For E\ :sub:`r` = 8, T = 4 and the rows hold
+e\ :sub:`0` to e\ :sub:`3`, e\ :sub:`4` to e\ :sub:`6` and e\ :sub:`7`. The
+columns have 3, 2, 2 and 1 filled cells, and the received order is
+e\ :sub:`0`, e\ :sub:`4`, e\ :sub:`7`, e\ :sub:`1`, e\ :sub:`5`,
+e\ :sub:`2`, e\ :sub:`6`, e\ :sub:`3`.
+
+gal_rrec stages one segment of up to 8,192 LLRs in a memory that is written
+in received order and read in row order, that is in ascending k. Both sides
+move 16 LLRs a cycle. A write cycle takes up to 16 consecutive received LLRs
+of one column, and a read cycle returns e\ :sub:`16b` ... e\ :sub:`16b+15`,
+the aligned group that a DECODE gather beat of the same bytes would carry
+(the last group holds fewer when 16 does not divide E\ :sub:`r`). A write
+group that spans a column boundary, and a read group that spans a row
+boundary, may take one more cycle, and no other stall is allowed. Writing a
+segment thus takes at most ceil(E\ :sub:`r`/16) + T cycles and reading it
+as many. The memory holds one segment, so the writes of the next segment
+wait until the last group of the one before has been read.
+
+The groups read out feed the bit selection of `Rate recovery`_ unchanged.
+In repetition mode e\ :sub:`k` is added into y\ :sub:`k mod N` in ascending
+k, with saturation to -127 to 127 after every addition. A root position can
+take up to 32 copies (A = 12 with E\ :sub:`UCI` = 8,192 gives N = 256 and
+E\ :sub:`r` = 8,192). The order of the additions is that of the
+deinterleaved sequence, not the received order, and because of the
+saturation it is part of the definition. Puncturing gives y\ :sub:`m` = 0
+for m < N - E\ :sub:`r`, shortening gives y\ :sub:`m` = +127 for
+m >= E\ :sub:`r`, and y\ :sub:`m` is placed at tree position J(m), whose
+formula holds at N = 1,024 with N/32 = 32 positions per sub-block.
+
+Uplink verdict and payload
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the last node the winner is the valid unflagged path with the lowest
+PM, ties to the lower slot, as in `Verdict`_. The verdict of a segment
+carries the hit flag and the winner's absolute metric PM + ACC. It names no
+RNTI, and its RNTI index and DCI payload fields are 0. A segment whose
+decode ends with every path flagged, or with no valid unflagged path, is no
+hit.
+
+The payload of a segment is the winner's c\ :sub:`f` ... c\ :sub:`A'-1`,
+P = A' - f bits (at most 1,012), where f = 1 for segment 0 of a job with a
+filler bit and f = 0 otherwise. It does not travel in the verdict. For a hit
+gal_crc sends it ahead of the segment's verdict in B = ceil(P/64) beats of
+64 bits, in ascending beat order and at most one beat a cycle. Bit q of beat
+b is c\ :sub:`f+64b+q`, and the bits past the payload in the last beat are
+0. A no-hit segment sends no beat. For A = 200 in one segment, P = 200 and
+B = 4.
+
+Bit q of segment r's payload is payload bit a\ :sub:`o+q` of the job, with
+o = 0 for segment 0 and o = A - A' for segment 1 (A/2 for even A and
+(A - 1)/2 for odd A). The job's payload is returned only when every segment
+is a hit. The result record and the statuses are given in the interface
+specification.
+
+Uplink decode cycle count
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The count of `Decode cycle count`_ applies unchanged. A PCHECK leaf counts
+as a leaf of one list step, and a descent from the root of N = 1,024 starts
+with level 9, which takes 8 cycles for its 512 LLRs. The count runs from the
+start of a decode with the root LLRs resident to its last list step, and
+excludes the verdict and the payload beats. The counts below were made from
+the schedules of the uplink construction by these rules. None of them has
+been measured on the RTL.
+
+.. list-table:: Uplink code N = 1,024, K = 211 (A = 200), E\ :sub:`UCI` = 1,024 (repetition, nothing repeated)
+   :header-rows: 1
+
+   * - L
+     - Nodes
+     - List steps
+     - Cycles
+     - Target, start to verdict
+   * - 8
+     - 45
+     - 120
+     - 887
+     - 2,600
+   * - 4
+     - 45
+     - 76
+     - 623
+     -
+   * - 1 and 2
+     - 45
+     - 50
+     - 467
+     -
+
+.. list-table:: Schedule of that code by class (L = 8)
+   :header-rows: 1
+
+   * - Class
+     - Nodes
+     - List steps
+   * - RATE0
+     - 10
+     - 10
+   * - RATE1
+     - 4
+     - 28
+   * - REP
+     - 11
+     - 11
+   * - SPC
+     - 5
+     - 35
+   * - TYPE1
+     - 1
+     - 1
+   * - TYPE2
+     - 2
+     - 2
+   * - TYPE3
+     - 2
+     - 20
+   * - TYPE4
+     - 1
+     - 4
+   * - TYPE5
+     - 9
+     - 9
+
+The descents take the remaining 167 cycles. The other codes that the
+targets and tests name count as follows at L = 8:
+
+.. list-table::
+   :header-rows: 1
+
+   * - A
+     - E\ :sub:`UCI`
+     - N
+     - K
+     - Mode
+     - n\ :sub:`PC`\ :sup:`wm`
+     - Nodes
+     - List steps
+     - Cycles
+   * - 400
+     - 1,024
+     - 1,024
+     - 411
+     - repetition
+     - 0
+     - 53
+     - 207
+     - 1,433
+   * - 1,012
+     - 1,087
+     - 1,024
+     - 1,023
+     - repetition
+     - 0
+     - 32
+     - 224
+     - 1,472
+   * - 1,706
+     - 16,385
+     - 1,024
+     - 864
+     - repetition
+     - 0
+     - 49
+     - 279
+     - 1,853 per segment
+   * - 16
+     - 240
+     - 256
+     - 22
+     - puncturing
+     - 1
+     - 21
+     - 27
+     - 225
+   * - 12
+     - 8,192
+     - 256
+     - 18
+     - repetition
+     - 1
+     - 22
+     - 26
+     - 222
+   * - 12
+     - 21
+     - 32
+     - 18
+     - shortening
+     - 0
+     - 13
+     - 24
+     - 181
+
+The codes with parity-check bits have 3 PCHECK leaves each. The first node
+of the A = 200 code is a RATE0 node of 128 positions, so the note of `Decode
+cycle count`_ on the metric sum of a RATE0 node of more than 64 LLRs applies
+to uplink codes too.
+
 Uplink encoding
 ---------------
 
