@@ -1657,9 +1657,13 @@ segment.
    * - Channel and internal LLRs, path metric, accumulator
      - as for downlink codes
 
-The job is valid only under the ENCODE validity rule of the interface
-specification. Under that rule every segment has at least K + n\ :sub:`PC`
-positions outside its pre-frozen set.
+A job must meet the ENCODE validity rule of the interface specification,
+which admits a segment only when K + n\ :sub:`PC` <= E\ :sub:`r`. That is
+enough for the construction below. In shortening mode the pre-frozen set
+leaves exactly E\ :sub:`r` positions and in repetition mode all N, and in
+puncturing mode, where the indices below T are frozen as well, it leaves at
+least K + n\ :sub:`PC` positions for every E\ :sub:`r` from 18 to 8,192 and
+every K that the rule admits.
 
 Segmentation and filler bit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1707,7 +1711,7 @@ nmax = 10 in place of 9. Then:
 
 With n\ :sub:`PC`\ :sup:`wm` = 1 the third least reliable index of
 Q\ :sub:`I` is therefore a data position, and the weight-chosen
-parity-check position can lie anywhere among the data positions.
+parity-check position can lie between any two data positions.
 
 No input interleaver is applied (iIL = 0), so c\ :sub:`k` is placed at the
 k-th data position in ascending order and the decoding order of the
@@ -1726,7 +1730,7 @@ y\ :sub:`4` takes the old y\ :sub:`0`). Then a parity-check position has
 u\ :sub:`i` = y\ :sub:`0`, a data position XORs its bit into y\ :sub:`0`,
 and a frozen position leaves the register as it is. A parity-check bit is
 never folded into the register. Unrolled, the parity-check bit at position
-i is the XOR of the data bits at positions j < i with j = i mod 5.
+i is the XOR of the data bits at the positions j < i with j mod 5 = i mod 5.
 
 Each path slot holds its own register, which is part of the path state. At
 the start of a decode the register of slot 0 is zero, and a survivor
@@ -1740,6 +1744,9 @@ register bit:
 
   y'\ :sub:`i` = y\ :sub:`(i + S) mod 5` XOR (XOR of u\ :sub:`b+k` over the
   data positions b + k of the node with (k + 1 - S) mod 5 = i)
+
+Here and below, x mod 5 is the remainder from 0 to 4, also for a negative
+x.
 
 This is exactly S single-position steps, because a data bit folded at
 position b + k has been rotated S - 1 - k more times by the end of the node.
@@ -1824,7 +1831,14 @@ v != h(y) and 0 otherwise. With y = 0 the increment is 0 for either value.
 The leaf's codeword bit and u bit are both v, and v enters the partial sums
 like any decided bit. Its bit is not an information bit, so it is neither
 sent to the CRC check nor kept among the decided bits. For the reliability
-sum it counts as a frozen leaf, although uplink codes make no use of it.
+sum the leaf counts as a frozen leaf, although uplink codes make no use of
+it.
+
+The leaf's list step needs the register advanced over the node just before
+it, and that node's survivors can settle in the cycle before the step.
+gal_tree therefore keeps the registers beside the partial sums and moves
+them with each survivor map, because gal_crc runs behind the engine and
+cannot supply them in time.
 
 Uplink CRC check
 ~~~~~~~~~~~~~~~~
