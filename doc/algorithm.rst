@@ -1820,8 +1820,9 @@ usual rules from their frozen and data positions. Each parity-check bit is
 therefore a single-bit leaf of its own, and every other node holds only
 frozen and data positions. A schedule holds up to N = 1,024 records.
 
-The root of an uplink code is one node only at N = 32, which needs K <= 32
-and so no parity-check bits. Exactly two jobs give one. A = 20 with
+The root of an uplink code is one node only at N = 32, which needs
+K <= 32, and never in a code with parity-check bits, whose PCHECK leaves are
+nodes of their own. Exactly two jobs give one. A = 20 with
 E\ :sub:`UCI` = 32 (K = 31, repetition) has an SPC root, and A = 21 with
 E\ :sub:`UCI` = 32 (K = 32) a RATE1 root.
 
