@@ -1702,6 +1702,510 @@ plus j). ``<flag>`` is its fail flag after the step, so on the last step of a
 node it includes that node's CRC update. ``ACC`` is the accumulator after the
 step's minimum subtraction.
 
+Uplink decoding
+---------------
+
+The build ``basestation`` also decodes the polar-coded uplink control
+information of TS 38.212 section 6.3.1 (UCI_DECODE jobs). It is built with
+``GAL_DEC_LOG_N_MAX=10`` and ``GAL_UCI_DECODE=1``, which set ``DecLogNMax``
+to 10 and the package constant ``UciDecode`` to 1. Every other build has
+``UciDecode`` = 0 and none of the logic of this section.
+
+An uplink code is decoded by the list decoder of the sections above. The
+f and g functions, the node classes and their list steps, the metric, the
+selection and the verdict's choice of the winner are unchanged. The
+uplink code differs in its construction (nmax = 10, no input interleaver,
+parity-check bits), in its CRC (CRC6 or CRC11 in natural order with no RNTI),
+in its rate recovery (the channel interleaver) and in having no metric
+abandonment. A job of two segments is decoded as two hypotheses, one per
+segment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - Mother code length N
+     - 32 to 1,024 (nmin = 5, nmax = 10)
+   * - Payload length A of the job
+     - 12 to 1,706 bits
+   * - Segments C
+     - 1 or 2
+   * - Segment length A'
+     - ceil(A / C), at most 1,012 bits with C = 1 and 853 with C = 2
+   * - CRC length L\ :sub:`CRC`
+     - 6 for A of 12 to 19, 11 for A of 20 or more
+   * - Code length K of a segment
+     - A' + L\ :sub:`CRC`, 18 to 1,023
+   * - Parity-check bits n\ :sub:`PC`
+     - 3 for A of 12 to 19, otherwise 0
+   * - Rate-matched length E\ :sub:`r` of a segment
+     - floor(E\ :sub:`UCI` / C), K + n\ :sub:`PC` to 8,192
+   * - List size L
+     - 1, 2, 4 or 8, chosen per job
+   * - Channel and internal LLRs, path metric, accumulator
+     - as for downlink codes
+
+A job must meet the ENCODE validity rule of the interface specification,
+which admits a segment only when K + n\ :sub:`PC` <= E\ :sub:`r`. That is
+enough for the construction below. In shortening mode the pre-frozen set
+leaves exactly E\ :sub:`r` positions and in repetition mode all N, and in
+puncturing mode, where the indices below T are frozen as well, it leaves at
+least K + n\ :sub:`PC` positions for every E\ :sub:`r` from 18 to 8,192 and
+every K that the rule admits.
+
+Segmentation and filler bit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job has C = 2 segments when A >= 1,013, or when A >= 360 and
+E\ :sub:`UCI` >= 1,088, and C = 1 otherwise (TS 38.212 section
+6.3.1.2.1). Both segments of a job have the same A', K and E\ :sub:`r`, so
+they share one code.
+
+Segment r takes the E\ :sub:`r` LLRs at bytes r * E\ :sub:`r` to
+(r + 1) * E\ :sub:`r` - 1 of the job's LLR buffer. With C = 2 and an odd
+E\ :sub:`UCI` the last byte of the buffer belongs to no segment and is not
+used.
+
+The filler bit exists only when C = 2 and A is odd. Segment 0 then carries
+it as its first bit c\ :sub:`0`, with the value 0, and its payload bits
+c\ :sub:`1` ... c\ :sub:`A'-1` are a\ :sub:`0` ... a\ :sub:`A'-2`. In every
+other case f = 0, and segment 0 carries a\ :sub:`0` ... a\ :sub:`A'-1`. In
+both cases segment 1 carries a\ :sub:`A-A'` ... a\ :sub:`A-1`, so with A odd
+its payload starts at payload bit (A - 1) / 2. A one-segment job has no
+filler bit, whatever its A. The filler bit is decided like any other
+information bit and takes part in the CRC check (see `Uplink CRC check`_).
+
+Uplink construction
+~~~~~~~~~~~~~~~~~~~
+
+The mother code length, the rate-matching mode, the sub-block interleaver J
+and the pre-frozen set Q\ :sub:`F,tmp` are those of `Code construction`_,
+with K and E\ :sub:`r` of the segment in place of K and E and with
+nmax = 10 in place of 9. Then:
+
+1. The reliability sequence of TS 38.212 Table 5.3.1.2-1, restricted to
+   indices below N and with Q\ :sub:`F,tmp` removed, gives the information
+   set Q\ :sub:`I` as its K + n\ :sub:`PC` most reliable indices. Every other
+   index is frozen.
+2. n\ :sub:`PC`\ :sup:`wm` = 1 when n\ :sub:`PC` = 3 and
+   E\ :sub:`r` - K + 3 > 192, and 0 otherwise.
+3. The n\ :sub:`PC` - n\ :sub:`PC`\ :sup:`wm` least reliable indices of
+   Q\ :sub:`I` are parity-check positions.
+4. When n\ :sub:`PC`\ :sup:`wm` = 1, one more parity-check position is taken
+   from the K most reliable indices of Q\ :sub:`I`. It is the index i with
+   the fewest ones in its binary form (the lowest row weight
+   2\ :sup:`w(i)`), and among equal weights the most reliable one.
+5. The remaining K indices of Q\ :sub:`I` are the data positions.
+
+With n\ :sub:`PC`\ :sup:`wm` = 1 the third least reliable index of
+Q\ :sub:`I` is therefore a data position, and the weight-chosen
+parity-check position can lie between any two data positions.
+
+No input interleaver is applied (iIL = 0), so c\ :sub:`k` is placed at the
+k-th data position in ascending order and the decoding order of the
+information bits is their natural order. These are the rules by which the
+encoder places its bits (Uplink encoder, sections Frozen set and u vector),
+and gal_cons builds the same positions for both.
+
+Parity-check register
+~~~~~~~~~~~~~~~~~~~~~
+
+The parity-check bits follow the five-bit cyclic register y\ :sub:`0` ...
+y\ :sub:`4` of TS 38.212 section 5.3.1.2. It starts at zero. At each
+position i from 0 to N - 1, frozen positions included, it is first rotated
+(y\ :sub:`0` takes y\ :sub:`1`, y\ :sub:`1` takes y\ :sub:`2` and so on, and
+y\ :sub:`4` takes the old y\ :sub:`0`). Then a parity-check position has
+u\ :sub:`i` = y\ :sub:`0`, a data position XORs its bit into y\ :sub:`0`,
+and a frozen position leaves the register as it is. A parity-check bit is
+never folded into the register. Unrolled, the parity-check bit at position
+i is the XOR of the data bits at the positions j < i with j mod 5 = i mod 5.
+
+Each path slot holds its own register, which is part of the path state. At
+the start of a decode the register of slot 0 is zero, and a survivor
+inherits its parent's register with the rest of the slot state.
+
+The register is advanced once per node, after the node's last list step,
+from the u bits that each survivor decided for the node. Over a node of S
+positions starting at position b, the register first rotates by S mod 5,
+and then each data bit at local index k (position b + k) is XORed into one
+register bit:
+
+  y'\ :sub:`i` = y\ :sub:`(i + S) mod 5` XOR (XOR of u\ :sub:`b+k` over the
+  data positions b + k of the node with (k + 1 - S) mod 5 = i)
+
+Here and below, x mod 5 is the remainder from 0 to 4, also for a negative
+x.
+
+This is exactly S single-position steps, because a data bit folded at
+position b + k has been rotated S - 1 - k more times by the end of the node.
+Every class obeys it, whatever its size. The u bits of a node are those of
+its final codeword (u = x F\ :sup:`(x)t`), and every codeword that a class
+decides has zero u bits at the node's frozen positions, so folding every u
+bit of a node other than a parity-check leaf gives the same register as
+folding only its data bits. A RATE0 node only rotates the register.
+
+A parity-check leaf at position b rotates the register by one and folds
+nothing. Its bit is the y\ :sub:`0` that results.
+
+Take the code A = 12, E\ :sub:`UCI` = 24 (N = 32, K = 18, shortening,
+n\ :sub:`PC` = 3, n\ :sub:`PC`\ :sup:`wm` = 0). Its data positions are 3, 5
+to 7, 9 to 15 and 17 to 23, and its parity-check positions are 4, 8 and 16.
+Its schedule starts with a REP node of 4 positions at 0, a parity-check leaf
+at 4, an information leaf at 5, a RATE1 node of 2 positions at 6 and a
+parity-check leaf at 8. For a path that decides u\ :sub:`3` = 1,
+u\ :sub:`5` = 0, u\ :sub:`6` = 1 and u\ :sub:`7` = 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node
+     - S
+     - Rotation
+     - Folded bits
+     - y\ :sub:`0` ... y\ :sub:`4` after the node
+   * - REP at 0
+     - 4
+     - 4
+     - u\ :sub:`3` into y\ :sub:`0`
+     - 1 0 0 0 0
+   * - parity-check leaf at 4
+     - 1
+     - 1
+     - none, u\ :sub:`4` = y\ :sub:`0` = 0
+     - 0 0 0 0 1
+   * - information leaf at 5
+     - 1
+     - 1
+     - u\ :sub:`5` into y\ :sub:`0`
+     - 0 0 0 1 0
+   * - RATE1 at 6
+     - 2
+     - 2
+     - u\ :sub:`6` into y\ :sub:`4`, u\ :sub:`7` into y\ :sub:`0`
+     - 1 1 0 0 1
+   * - parity-check leaf at 8
+     - 1
+     - 1
+     - none, u\ :sub:`8` = y\ :sub:`0` = 1
+     - 1 0 0 1 1
+
+Both parity-check bits agree with the unrolled form (u\ :sub:`4` has no data
+bit below it at a position of 4 mod 5, and u\ :sub:`8` = u\ :sub:`3`). For a
+node of 8 positions the rotation is 3 and the data bit at local index k goes
+into y\ :sub:`(k + 3) mod 5`. The register 1 0 1 1 0 ahead of a node at
+positions 16 to 23 with u\ :sub:`19` = 1, u\ :sub:`21` = 1, u\ :sub:`22` = 0
+and u\ :sub:`23` = 1 becomes 0 1 1 1 1.
+
+Uplink schedule
+~~~~~~~~~~~~~~~
+
+The schedule is built as in `Schedule`_, with one more class. A parity-check
+position is a leaf of class PCHECK (code 9 of ``gal_node_class_e``), which
+is emitted whatever the class-enable mask. A node that holds a parity-check
+position is never emitted at a level above 0, so the visit descends to every
+parity-check position, and the nodes beside that path are classified by the
+usual rules from their frozen and data positions. Each parity-check bit is
+therefore a single-bit leaf of its own, and every other node holds only
+frozen and data positions. A schedule holds up to N = 1,024 records.
+
+The root of an uplink code is one node only at N = 32, which needs
+K <= 32, and never in a code with parity-check bits, whose PCHECK leaves are
+nodes of their own. Exactly two jobs give one. A = 20 with
+E\ :sub:`UCI` = 32 (K = 31, repetition) has an SPC root, and A = 21 with
+E\ :sub:`UCI` = 32 (K = 32) a RATE1 root.
+
+Parity-check leaf
+~~~~~~~~~~~~~~~~~
+
+A PCHECK leaf is decoded as a frozen bit whose value is the path's register
+bit. It takes one list step with one candidate, j = 0, per path. The
+candidate's bit is v = y\ :sub:`0` of the path's register after the leaf's
+rotation, and its increment is M(v) over the leaf LLR y, which is \|y\| when
+v != h(y) and 0 otherwise. With y = 0 the increment is 0 for either value.
+The leaf's codeword bit and u bit are both v, and v enters the partial sums
+like any decided bit. Its bit is not an information bit, so it is neither
+sent to the CRC check nor kept among the decided bits. For the reliability
+sum the leaf counts as a frozen leaf, although uplink codes make no use of
+it.
+
+The leaf's list step needs the register advanced over the node just before
+it, and that node's survivors can settle in the cycle before the step.
+gal_tree therefore keeps the registers beside the partial sums and moves
+them with each survivor map, because gal_crc runs behind the engine and
+cannot supply them in time.
+
+Uplink CRC check
+~~~~~~~~~~~~~~~~
+
+The information bits of a path are checked in decoding order, which for an
+uplink code is the natural order c\ :sub:`0` ... c\ :sub:`K-1`. The CRC
+generators are those of TS 38.212 section 5.1:
+
+* g\ :sub:`CRC6`\ (D) = D\ :sup:`6` + D\ :sup:`5` + 1
+* g\ :sub:`CRC11`\ (D) = D\ :sup:`11` + D\ :sup:`10` + D\ :sup:`9` +
+  D\ :sup:`5` + 1
+
+The CRC of a segment is computed over its A' bits, the filler bit included,
+with no leading ones and no RNTI mask. Its parity bits p\ :sub:`0`,
+p\ :sub:`1` and so on are the coefficients of the remainder from its highest
+power down (p\ :sub:`0` stands for D\ :sup:`5` in CRC6 and D\ :sup:`10` in
+CRC11), and c\ :sub:`A'+m` = p\ :sub:`m`. Each path
+holds an L\ :sub:`CRC`-bit state S, with bit d standing for the coefficient
+of D\ :sup:`d`, and a mismatch bit X.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - Decode start
+     - S = 0 and X = 0
+   * - Payload bit c\ :sub:`i` decided as 1 (i < A')
+     - S = S XOR col(i), where col(i) = D\ :sup:`K-1-i` mod g(D)
+   * - Filler bit c\ :sub:`0` decided as 1 (segment 0 with f = 1)
+     - X = 1, in addition to the update above
+   * - CRC bit c\ :sub:`A'+m` decided (m < L\ :sub:`CRC`)
+     - X = 1 when the bit differs from bit L\ :sub:`CRC` - 1 - m of S
+   * - Last CRC bit c\ :sub:`K-1` applied
+     - the path is flagged when X = 1
+
+In natural order every CRC bit follows every payload bit, so S is complete
+when the first CRC bit arrives. A path is flagged only at the last CRC bit,
+never earlier, so the flag and the early end depend only on the node that
+holds c\ :sub:`K-1`. That node is the one holding the highest data
+position. The flag is sticky and a survivor inherits it, as for downlink
+codes.
+
+The bits of a node are applied in ascending u index after the node's last
+list step, to its survivors, and only the bits of data positions are
+applied. When, after that update, every valid path is flagged, the decode
+ends at once with no hit, as in `Distributed CRC check`_. The metric
+abandonment rule is off for uplink codes. A UCI_DECODE job carries no
+threshold, gal_crc takes theta = 0, and a decode ends early only on its
+flags.
+
+Uplink rate recovery
+~~~~~~~~~~~~~~~~~~~~
+
+The E\ :sub:`r` LLRs of a segment reach the decoder in received order as
+f\ :sub:`0` ... f\ :sub:`Er-1`, each in the byte format of the DECODE LLR
+buffer and sign-extended from 6 to 8 bits. The channel deinterleaver turns
+them into the rate-matched LLRs e\ :sub:`0` ... e\ :sub:`Er-1`, which then
+go through bit selection and sub-block deinterleaving as in `Rate
+recovery`_, at N up to 1,024.
+
+The channel interleaver of TS 38.212 section 5.4.1.3 (iBIL = 1) uses the
+smallest T with T(T + 1)/2 >= E\ :sub:`r`, which is at most 128. Its
+triangle has T rows, and row i has the T - i cells (i, 0) to
+(i, T - 1 - i). Cell (i, j) holds e\ :sub:`k` with
+k = iT - i(i - 1)/2 + j when k < E\ :sub:`r` and is empty otherwise, so the
+rows hold e\ :sub:`0`, e\ :sub:`1` and so on in order. The cells are sent
+column by column, j from 0 to T - 1 and within a column i from 0 up, and
+the empty cells are skipped. In a column k grows with i, so the filled
+cells of column j are its rows 0 to h\ :sub:`j` - 1. The deinterleaver
+therefore takes
+
+  e\ :sub:`k` = f\ :sub:`r`, with r = h\ :sub:`0` + ... + h\ :sub:`j-1` + i,
+
+for the cell (i, j) of k. For E\ :sub:`r` = 8, T = 4 and the rows hold
+e\ :sub:`0` to e\ :sub:`3`, e\ :sub:`4` to e\ :sub:`6` and e\ :sub:`7`. The
+columns have 3, 2, 2 and 1 filled cells, and the received order is
+e\ :sub:`0`, e\ :sub:`4`, e\ :sub:`7`, e\ :sub:`1`, e\ :sub:`5`,
+e\ :sub:`2`, e\ :sub:`6`, e\ :sub:`3`.
+
+gal_rrec stages one segment of up to 8,192 LLRs in a memory that is written
+in received order and read in row order, that is in ascending k. Both sides
+move 16 LLRs a cycle. A write cycle takes up to 16 consecutive received LLRs
+of one column, and a read cycle returns e\ :sub:`16b` ... e\ :sub:`16b+15`,
+the aligned group that a DECODE gather beat of the same bytes would carry
+(the last group holds fewer when 16 does not divide E\ :sub:`r`). A write
+group that spans a column boundary, and a read group that spans a row
+boundary, may take one more cycle, and no other stall is allowed. Writing a
+segment thus takes at most ceil(E\ :sub:`r`/16) + T cycles and reading it
+as many. The memory holds one segment, so the writes of the next segment
+wait until the last group of the one before has been read.
+
+The groups read out feed the bit selection of `Rate recovery`_ unchanged.
+In repetition mode e\ :sub:`k` is added into y\ :sub:`k mod N` in ascending
+k, with saturation to -127 to 127 after every addition. A root position can
+take up to 32 copies (A = 12 with E\ :sub:`UCI` = 8,192 gives N = 256 and
+E\ :sub:`r` = 8,192). The order of the additions is that of the
+deinterleaved sequence, not the received order, and because of the
+saturation it is part of the definition. Puncturing gives y\ :sub:`m` = 0
+for m < N - E\ :sub:`r`, shortening gives y\ :sub:`m` = +127 for
+m >= E\ :sub:`r`, and y\ :sub:`m` is placed at tree position J(m), whose
+formula holds at N = 1,024 with N/32 = 32 positions per sub-block.
+
+Uplink verdict and payload
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the last node the winner is the valid unflagged path with the lowest
+PM, ties to the lower slot, as in `Verdict`_. The verdict of a segment
+carries the hit flag and the winner's absolute metric PM + ACC. It names no
+RNTI, and its RNTI index and DCI payload fields are 0. A segment whose
+decode ends with every path flagged, or with no valid unflagged path, is no
+hit.
+
+The payload of a segment is the winner's c\ :sub:`f` ... c\ :sub:`A'-1`,
+P = A' - f bits (at most 1,012), where f = 1 for segment 0 of a job with a
+filler bit and f = 0 otherwise. It does not travel in the verdict. For a hit
+gal_crc sends it ahead of the segment's verdict in B = ceil(P/64) beats of
+64 bits, in ascending beat order and at most one beat a cycle. Bit q of beat
+b is c\ :sub:`f+64b+q`, and the bits past the payload in the last beat are
+0. A no-hit segment sends no beat. For A = 200 in one segment, P = 200 and
+B = 4.
+
+Bit q of segment r's payload is payload bit a\ :sub:`o+q` of the job, with
+o = 0 for segment 0 and o = A - A' for segment 1 (A/2 for even A and
+(A - 1)/2 for odd A). The job's payload is returned only when every segment
+is a hit. The result record and the statuses are given in the interface
+specification.
+
+Uplink decode cycle count
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The count of `Decode cycle count`_ applies unchanged. A PCHECK leaf counts
+as a leaf of one list step, and a descent from the root of N = 1,024 starts
+with level 9, which takes 8 cycles for its 512 LLRs. The count runs from the
+start of a decode with the root LLRs resident to its last list step, and
+excludes the verdict and the payload beats. The counts below were made from
+the schedules of the uplink construction by these rules. None of them has
+been measured on the RTL.
+
+.. list-table:: Uplink code N = 1,024, K = 211 (A = 200), E\ :sub:`UCI` = 1,024 (repetition, nothing repeated)
+   :header-rows: 1
+
+   * - L
+     - Nodes
+     - List steps
+     - Cycles
+     - Target, start to verdict
+   * - 8
+     - 45
+     - 120
+     - 887
+     - 2,600
+   * - 4
+     - 45
+     - 76
+     - 623
+     -
+   * - 1 and 2
+     - 45
+     - 50
+     - 467
+     -
+
+.. list-table:: Schedule of that code by class (L = 8)
+   :header-rows: 1
+
+   * - Class
+     - Nodes
+     - List steps
+   * - RATE0
+     - 10
+     - 10
+   * - RATE1
+     - 4
+     - 28
+   * - REP
+     - 11
+     - 11
+   * - SPC
+     - 5
+     - 35
+   * - TYPE1
+     - 1
+     - 1
+   * - TYPE2
+     - 2
+     - 2
+   * - TYPE3
+     - 2
+     - 20
+   * - TYPE4
+     - 1
+     - 4
+   * - TYPE5
+     - 9
+     - 9
+
+The descents take the remaining 167 cycles. The other codes that the
+targets and tests name count as follows at L = 8:
+
+.. list-table::
+   :header-rows: 1
+
+   * - A
+     - E\ :sub:`UCI`
+     - N
+     - K
+     - Mode
+     - n\ :sub:`PC`\ :sup:`wm`
+     - Nodes
+     - List steps
+     - Cycles
+   * - 400
+     - 1,024
+     - 1,024
+     - 411
+     - repetition
+     - 0
+     - 53
+     - 207
+     - 1,433
+   * - 1,012
+     - 1,087
+     - 1,024
+     - 1,023
+     - repetition
+     - 0
+     - 32
+     - 224
+     - 1,472
+   * - 1,706
+     - 16,385
+     - 1,024
+     - 864
+     - repetition
+     - 0
+     - 49
+     - 279
+     - 1,853 per segment
+   * - 16
+     - 240
+     - 256
+     - 22
+     - puncturing
+     - 1
+     - 21
+     - 27
+     - 225
+   * - 12
+     - 8,192
+     - 256
+     - 18
+     - repetition
+     - 1
+     - 22
+     - 26
+     - 222
+   * - 12
+     - 21
+     - 32
+     - 18
+     - shortening
+     - 0
+     - 13
+     - 24
+     - 181
+
+The codes with parity-check bits have 3 PCHECK leaves each. The first node
+of the A = 200 code is a RATE0 node of 128 positions, so the note of `Decode
+cycle count`_ on the metric sum of a RATE0 node of more than 64 LLRs applies
+to uplink codes too.
+
 Uplink encoding
 ---------------
 
