@@ -259,95 +259,6 @@ The buffers are not behind the common RAM wrapper ``gal_ram_2r1w_flop``,
 because the 16 slots of a beat can write two different rows in one cycle and
 the wrapper writes one row.
 
-Channel deinterleaver
-~~~~~~~~~~~~~~~~~~~~~
-
-An uplink segment arrives in the order of the channel interleaver of TS
-38.212 section 5.4.1.3 with I\ :sub:`BIL` = 1, and ``gal_rrec_deint``
-returns it in bit-selection order e\ :sub:`0` ... e\ :sub:`E-1` (E is the
-segment's E\ :sub:`r`) before rate recovery. T is the smallest integer with
-T(T + 1)/2 >= E. Entry (i, j) of the triangle, with i + j < T, holds
-e\ :sub:`k` with k = iT - i(i - 1)/2 + j when k < E and is empty otherwise.
-The received LLRs fill the entries that are not empty column by column (j
-ascending, then i ascending), and are read out row by row.
-
-The staging memory is 16 banks of one channel LLR per word, each behind
-``gal_ram_1r1w`` with 576 words for E up to 8,192 (T up to 128). Entry (i, j)
-is placed in bank (i + j) mod 16 at address S(T - i - 1) + floor(j / 16),
-where S(v) is the sum of ceil(x / 16) over x = 1 to v, which is
-(q + 1)(8q + r) for v = 16q + r. A row of length x then takes the addresses
-S(x - 1) to S(x) - 1 of every bank. Any 16 consecutive entries of a column or
-of a row lie in 16 different banks, so a cycle writes or reads up to 16
-entries with no bank conflict. A write cycle stops at the end of a column and
-a read cycle at the end of a row, which costs at most one cycle at each
-boundary.
-
-T and the last row come from two binary searches of 7 steps each over a
-constant table of t(t + 1)/2. T - 1 is the largest t with t(t + 1)/2 < E.
-With d = T(T + 1)/2 - E empty entries and p the largest t with
-t(t + 1)/2 <= d, the last row that holds an LLR is i\ :sub:`0` = T - 1 - p,
-and it holds j\ :sub:`0` = p + 1 - (d - p(p + 1)/2) of them. Column j then
-holds min(T - j, i\ :sub:`0` + 1) LLRs when j < j\ :sub:`0`, and
-min(T - j, i\ :sub:`0`) otherwise.
-
-.. list-table:: Ports of ``gal_rrec_deint``
-   :header-rows: 1
-
-   * - Port
-     - Meaning
-   * - ``seg_valid``, ``seg_ready``, ``seg_e``, ``seg_first``
-     - segment request: E (1 to 8,192) and the lane of its first LLR in the
-       first beat (byte r x E\ :sub:`r` of the buffer, modulo 16)
-   * - ``in_valid``, ``in_ready``, ``in_llr``, ``in_count``, ``in_last``,
-       ``in_err``
-     - received stream: the first beat has its LLRs in lanes ``seg_first``
-       to ``in_count`` - 1, every later beat in lanes 0 to ``in_count`` - 1,
-       and the beat that completes E is flagged last
-   * - ``out_valid``, ``out_ready``, ``out_llr``, ``out_count``,
-       ``out_last``, ``out_err``
-     - deinterleaved stream in the format of the gather stream, 16 LLRs a
-       beat but for the last, with the error flag of any received beat
-
-The walk of the columns starts once both searches are done, and up to two
-received beats wait in the meantime. The read-out starts 4 cycles after the
-last column is written and keeps up to four beats in flight, so it returns
-16 LLRs a cycle between row ends while the output is taken. The memory holds
-one segment, and the next request is taken after the last beat of the
-read-out.
-
-.. list-table:: Front end of one segment, from the first received beat taken to the last beat out, with no backpressure (``make test-rrec-deint``)
-   :header-rows: 1
-
-   * - E
-     - T
-     - Beats
-     - Cycles
-     - Budget 2 x beats + 2T + 40
-     - Boundary stalls
-   * - 1,024
-     - 45
-     - 64
-     - 203
-     - 258
-     - 42
-   * - 4,096
-     - 91
-     - 256
-     - 675
-     - 734
-     - 77
-   * - 8,192
-     - 128
-     - 512
-     - 1,304
-     - 1,320
-     - 118
-
-A first beat that starts mid-beat adds one beat to the budget and no cycle.
-Over every length of the test the smallest margin is 14 cycles, at
-E = 8,128. The boundary stalls are the write and read cycles beyond
-2 x ceil(E / 16).
-
 Decoding tree
 -------------
 
@@ -2036,6 +1947,91 @@ saturation it is part of the definition. Puncturing gives y\ :sub:`m` = 0
 for m < N - E\ :sub:`r`, shortening gives y\ :sub:`m` = +127 for
 m >= E\ :sub:`r`, and y\ :sub:`m` is placed at tree position J(m), whose
 formula holds at N = 1,024 with N/32 = 32 positions per sub-block.
+
+Deinterleaver staging memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gal_rrec_deint`` implements the channel deinterleaver of `Uplink rate
+recovery`_ for one segment at a time. In this section E is the segment's
+E\ :sub:`r`, and cell (i, j) is a cell of that section's triangle.
+
+The staging memory is 16 banks of one channel LLR per word, each behind
+``gal_ram_1r1w`` with 576 words for E up to 8,192 (T up to 128). Cell (i, j)
+is placed in bank (i + j) mod 16 at address S(T - i - 1) + floor(j / 16),
+where S(v) is the sum of ceil(x / 16) over x = 1 to v, which is
+(q + 1)(8q + r) for v = 16q + r. A row of length x then takes the addresses
+S(x - 1) to S(x) - 1 of every bank. Any 16 consecutive cells of a column or
+of a row lie in 16 different banks, so a cycle writes or reads up to 16
+cells with no bank conflict. A write cycle stops at the end of a column and
+a read cycle at the end of a row, which costs at most one cycle at each
+boundary.
+
+T and the last row come from two binary searches of 7 steps each over a
+constant table of t(t + 1)/2. T - 1 is the largest t with t(t + 1)/2 < E.
+With d = T(T + 1)/2 - E empty cells and p the largest t with
+t(t + 1)/2 <= d, the last row that holds an LLR is i\ :sub:`0` = T - 1 - p,
+and it holds j\ :sub:`0` = p + 1 - (d - p(p + 1)/2) of them. The column
+heights are then h\ :sub:`j` = min(T - j, i\ :sub:`0` + 1) when
+j < j\ :sub:`0`, and min(T - j, i\ :sub:`0`) otherwise.
+
+.. list-table:: Ports of ``gal_rrec_deint``
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``seg_valid``, ``seg_ready``, ``seg_e``, ``seg_first``
+     - segment request: E (1 to 8,192) and the lane of its first LLR in the
+       first beat (byte r x E\ :sub:`r` of the buffer, modulo 16)
+   * - ``in_valid``, ``in_ready``, ``in_llr``, ``in_count``, ``in_last``,
+       ``in_err``
+     - received stream: the first beat has its LLRs in lanes ``seg_first``
+       to ``in_count`` - 1, every later beat in lanes 0 to ``in_count`` - 1,
+       and the beat that completes E is flagged last
+   * - ``out_valid``, ``out_ready``, ``out_llr``, ``out_count``,
+       ``out_last``, ``out_err``
+     - deinterleaved stream in the format of the gather stream, 16 LLRs a
+       beat but for the last, with the error flag of any received beat
+
+The walk of the columns starts once both searches are done, and up to two
+received beats wait in the meantime. The read-out starts 4 cycles after the
+last column is written and keeps up to four beats in flight, so it returns
+16 LLRs a cycle between row ends while the output is taken. The memory holds
+one segment, and the next request is taken after the last beat of the
+read-out.
+
+.. list-table:: Front end of one segment, from the first received beat taken to the last beat out, with no backpressure (``make test-rrec-deint``)
+   :header-rows: 1
+
+   * - E
+     - T
+     - Beats
+     - Cycles
+     - Budget 2 x beats + 2T + 40
+     - Boundary stalls
+   * - 1,024
+     - 45
+     - 64
+     - 203
+     - 258
+     - 42
+   * - 4,096
+     - 91
+     - 256
+     - 675
+     - 734
+     - 77
+   * - 8,192
+     - 128
+     - 512
+     - 1,304
+     - 1,320
+     - 118
+
+The budget of a segment's front end also covers the rest of gal_rrec's fill
+behind the deinterleaver, which the table leaves out. A first beat that
+starts mid-beat adds one beat to the budget and no cycle. Over every length
+of the test the smallest margin is 14 cycles, at E = 8,128. The boundary
+stalls are the write and read cycles beyond 2 x ceil(E / 16).
 
 Uplink verdict and payload
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

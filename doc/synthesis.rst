@@ -264,9 +264,10 @@ Channel deinterleaver
 ---------------------
 
 ``gal_rrec_deint``, the channel deinterleaver of uplink segments (Decoder
-algorithm chapter, section Channel deinterleaver), was synthesized alone by
-``make synth SYNTH_TOP=gal_rrec_deint NUM_CORES=2`` from the RTL of 93483c1,
-at the full size of 8,192 LLRs. It is not yet instantiated in gal_rrec, so
+algorithm chapter, section Deinterleaver staging memory), was synthesized
+alone by ``make synth SYNTH_TOP=gal_rrec_deint NUM_CORES=2`` from the RTL of
+93483c1, at the full size of 8,192 LLRs. Later commits changed only the
+layout of its source lines. It is not yet instantiated in gal_rrec, so
 the gal_rrec rows of this chapter do not contain it.
 
 .. list-table::
