@@ -27,13 +27,15 @@ $(COV_MODE): cov-force
 # the unit makefiles own their flags, so coverage is added here for each testbench
 CRC_VFLAGS += $(call cov_vflags,crc,gal_crc_tb)
 RREC_VFLAGS += $(call cov_vflags,rrec,gal_rrec_tb)
+DEINT_VFLAGS += $(call cov_vflags,rrec_deint,gal_rrec_deint_tb)
 ENGINE_VFLAGS += $(call cov_vflags,engine,gal_engine_tb)
 CONS_VFLAGS += $(call cov_vflags,cons,gal_cons_tb)
 SORT_VFLAGS += $(call cov_vflags,sort,gal_sort_tb)
 SRCH_VFLAGS += $(call cov_vflags,srch,gal_srch_tb)
 DMA_VFLAGS += $(call cov_vflags,dma,gal_dma_tb)
 
-$(CRC_BUILD)/obj/Vgal_crc_tb $(RREC_BUILD)/obj/Vgal_rrec_tb $(ENGINE_BUILD)/obj/Vgal_engine_tb \
+$(CRC_BUILD)/obj/Vgal_crc_tb $(RREC_BUILD)/obj/Vgal_rrec_tb $(DEINT_BUILD)/obj/Vgal_rrec_deint_tb \
+  $(ENGINE_BUILD)/obj/Vgal_engine_tb \
   $(CONS_BUILD)/obj/Vgal_cons_tb $(SORT_BUILD)/obj/Vgal_sort_tb $(SRCH_BUILD)/obj/Vgal_srch_tb \
   $(DMA_BUILD)/obj/Vgal_dma_tb $(DMA_BUILD)/ram_array/Vgal_ram_tb \
   $(DMA_BUILD)/ram_macros/Vgal_ram_tb $(ENC_BUILD)/obj/Vgal_enc_tb $(ENC_BUILD)/cons/Vgal_enc_tb \
@@ -47,6 +49,7 @@ COV_EXPECT = $(foreach t,$(TB_TESTS),top.$(t).$(TB_SEED)) \
   dma_ram_array.1 dma_ram_macros.1 \
   $(foreach t,$(SORT_TESTS),$(foreach s,$(SORT_SEEDS),sort.$(t).$(s))) \
   $(foreach s,$(SRCH_SEEDS),srch.$(s)) $(foreach s,$(RREC_SEEDS),rrec.$(s)) \
+  $(foreach s,$(RREC_SEEDS),rrec_deint.$(s)) \
   $(foreach s,$(CONS_SEEDS),cons.$(s)) $(foreach s,$(ENC_SEEDS),enc.$(s)) \
   $(foreach s,$(ENC_CONS_SEEDS),enc_cons.$(s)) \
   host.$(HOST_SEED)
