@@ -725,16 +725,15 @@ in bit-selection order, and the error flag with the flag it set on the
 second beat of every seventh segment that has more than one beat.
 
 A seed has 422 segments: both ends of every triangle side T from 1 to 128
-(E = T(T - 1)/2 + 1 and T(T + 1)/2, the last cut at 8,192), every E from 1
-to 40, E of 1,023, 1,024, 4,095, 4,096, 8,191 and 8,192, and 120 E drawn
-from 1 to 8,192. Three segments in four take a random lane (0 to 15) for
-their first LLR in the first beat, and the others lane 0. Each segment runs
-twice. The first run has no gaps and no
-backpressure and must end within 2 x beats + 2T + 40 cycles of its first
-received beat, with no more than 2T boundary stalls. The second has input
-gaps of up to 50% and output stalls of up to 60%. In 12 segments the second
-run is cut by a reset at a random cycle, the block must be idle after it,
-and the segment then runs again in full.
+(E = T(T - 1)/2 + 1 and T(T + 1)/2, the last cut at 8,192), every E from 1 to
+40, E of 1,023, 1,024, 4,095, 4,096, 8,191 and 8,192, and 120 E drawn from 1
+to 8,192. Three segments in four take a random lane (0 to 15) for their
+first LLR in the first beat, and the others lane 0. Each segment runs twice.
+The first run has no gaps and no backpressure and must end within
+2 x beats + 2T + 40 cycles of its first received beat, with no more than 2T
+boundary stalls. The second has input gaps of up to 50% and output stalls of up to
+60%. In 12 segments the second run is cut by a reset at a random cycle, the
+block must be idle after it, and the segment then runs again in full.
 
 ``gal_rrec_deint_chk`` is bound into the block. It checks the three
 handshakes with ``gal_stream_chk``, one segment at a time, the lengths of
@@ -742,13 +741,13 @@ the request, that the received and returned LLRs each end with the last beat
 at exactly E, that every returned beat but the last is whole, that the write
 and read walks never run in the same cycle, and that neither window holds
 more than its slots. The test's coverage data goes to ``make coverage``
-under the rrec unit, where the three seeds alone cover every line and
-branch of ``gal_rrec_deint`` but for the constant tables and the default
-state arm. Three faults, each applied to a copy as a deliberate
-test bug and not kept in the tree, were each caught on seed 1: a read
-rotation off by one lane (data mismatch), a request ready that stays high
-during a segment (``seg_one_at_a_time``) and an input ready that lets the
-input window take one LLR too many (``windows_bounded``).
+under the rrec unit, where the three seeds alone cover every line and branch
+of ``gal_rrec_deint`` but for the constant tables and the default state arm.
+Three faults, each applied to a copy as a deliberate test bug and not kept
+in the tree, were each caught on seed 1: a read rotation off by one lane
+(data mismatch), a request ready that stays high during a segment
+(``seg_one_at_a_time``) and an input ready that lets the input window take
+one LLR too many (``windows_bounded``).
 
 .. list-table:: ``make test-rrec-deint``
    :header-rows: 1
