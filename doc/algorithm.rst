@@ -1981,7 +1981,7 @@ j < j\ :sub:`0`, and min(T - j, i\ :sub:`0`) otherwise.
      - Meaning
    * - ``seg_valid``, ``seg_ready``, ``seg_e``, ``seg_first``
      - segment request: E (1 to 8,192) and the lane of its first LLR in the
-       first beat (byte r x E\ :sub:`r` of the buffer, modulo 16)
+       first beat, which is the byte address of that LLR modulo 16
    * - ``in_valid``, ``in_ready``, ``in_llr``, ``in_count``, ``in_last``,
        ``in_err``
      - received stream: the first beat has its LLRs in lanes ``seg_first``
