@@ -285,7 +285,13 @@ and `dv/formal/known_failures.txt`.
 - Uplink decoding (UCI_DECODE, the build `basestation` with decoder N up to
   1,024) is specified in the Interface chapter but not yet built. No RTL
   decodes uplink codes, so opcode 4 is malformed in every build today, and
-  the design review's findings DR16 and DR18 to DR20 have no test yet.
+  the design review's findings DR16 and DR18 to DR20 have no test yet. Of
+  its RTL only gal_rrec's channel deinterleaver (`gal_rrec_deint`) exists,
+  with its unit test (`test-rrec-deint`), and no unit instantiates it yet.
+  Its staging memory of 8,192 six-bit LLRs is built from flip-flops, 338,488
+  cells with +337 ps (`synth SYNTH_TOP=gal_rrec_deint`), because each of its
+  16 banks of 3,456 bits falls under the RAM wrapper's macro limit. It must
+  move to macros before it is wired in.
 - The noise-only decode time in a blind search sits at its 45% target at
   level 4, and `top.search_noise_time` (listed) fails there. Over 200
   hypotheses of each kind (`test-top-search-noise`) list engines 0 and 1
