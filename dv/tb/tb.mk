@@ -289,3 +289,39 @@ test-top-search-engines: tb-ready
 	  $(TB_DIR)/run/search_bench_engine1.txt | head -20 || true
 	python3 dv/py/search_engines.py $(TB_DIR)/run/search_bench_shipped.txt \
 	  $(TB_DIR)/run/search_bench_engine1.txt
+
+# UCI_DECODE cases of the build basestation. No top-level test reads them yet, so the test
+# target checks the files against the encoder and the validity rule without decoding them
+UCI_CASES := $(BUILD)/uci/cases
+UCI_PY := dv/py/uci_cases.py dv/py/enc_ref.py dv/py/nr_polar.py
+UCI_CASE_FILES := $(addprefix $(UCI_CASES)/,uci_grid.txt uci_directed.txt uci_awgn.txt)
+
+.PHONY: test-uci-cases uci-cases-3000
+
+TEST_TARGETS += test-uci-cases
+
+$(UCI_CASES)/uci_grid.txt: $(UCI_PY)
+	@mkdir -p $(UCI_CASES)
+	python3 dv/py/uci_cases.py grid --count 120 --seed 61 --out $@
+
+$(UCI_CASES)/uci_directed.txt: $(UCI_PY)
+	@mkdir -p $(UCI_CASES)
+	python3 dv/py/uci_cases.py directed --seed 62 --out $@
+
+# the first 40 frames of the 3,000-frame run
+$(UCI_CASES)/uci_awgn.txt: $(UCI_PY)
+	@mkdir -p $(UCI_CASES)
+	python3 dv/py/uci_cases.py awgn --count 40 --seed 63 --out $@
+
+$(UCI_CASES)/uci_awgn_3000.txt: $(UCI_PY)
+	@mkdir -p $(UCI_CASES)
+	python3 dv/py/uci_cases.py awgn --count 3000 --seed 63 --out $@
+
+test-uci-cases: $(UCI_CASE_FILES)
+	@python3 dv/py/uci_cases.py check --require-grid $(UCI_CASE_FILES) \
+	  > $(BUILD)/uci/check.txt 2>&1; rc=$$?; cat $(BUILD)/uci/check.txt; \
+	  if [ $$rc -eq 0 ]; then echo "TEST uci_cases PASS"; else echo "TEST uci_cases FAIL"; exit 1; fi
+
+uci-cases-3000: $(UCI_CASES)/uci_awgn_3000.txt
+	@python3 dv/py/uci_cases.py check $< && echo "TEST uci_cases_3000 PASS" \
+	  || { echo "TEST uci_cases_3000 FAIL"; exit 1; }
