@@ -196,6 +196,13 @@ def good_case(rng, name, a, e_uci, kind="clean", list_log2=None, src_offset=None
     elif kind == "filler_one":
         llr = clean_llr(rng, bits, 10)
         hit = 0
+    elif kind in ("invert0", "invert1"):
+        # every LLR of one segment inverted: in repetition mode that is the codeword with its
+        # last u bit, the last CRC bit, flipped, as the last row of the polar matrix is all ones
+        llr = clean_llr(rng, bits, 10)
+        segment = int(kind[-1])
+        llr[segment * code["e"]:(segment + 1) * code["e"]] *= -1
+        hit = 0
     elif kind == "zero":
         llr = np.zeros(e_uci, dtype=int)
         hit = -1
@@ -299,6 +306,9 @@ def directed_cases(args):
         ("pc_wm_punct", 16, 240, "clean", 3, 0),
         ("pc_short", 12, 24, "clean", 3, 0),
         ("filler_one", 1013, 4011, "filler_one", 3, 0),
+        ("seg0_fails", 1013, 4000, "invert0", 3, 0),
+        ("seg1_fails", 1706, 16385, "invert1", 3, 0),
+        ("one_seg_fails", 200, 1024, "invert0", 2, 0),
     ]
     lines = []
     for name, a, e_uci, kind, list_log2, src_offset in good:
@@ -408,6 +418,16 @@ def check_case(text, stats):
         if np.array_equal(sign[:code["e"]], codeword[:code["e"]]):
             raise AssertionError("%s: segment 0 is the payload's own codeword" % name)
         stats["filler"] += 1
+    elif hit == 0:
+        inverted = [segment for segment in range(count)
+                    if np.array_equal(sign[segment * code["e"]:(segment + 1) * code["e"]],
+                                      1 - codeword[segment * code["e"]:(segment + 1) * code["e"]])]
+        if code["mode"] != enc_ref.REPETITION or len(inverted) != 1 or not llr.all():
+            raise AssertionError("%s: no result expected, but no segment is inverted" % name)
+        if count == 2 and not np.array_equal(sign[(1 - inverted[0]) * code["e"]:][:code["e"]],
+                                             codeword[(1 - inverted[0]) * code["e"]:][:code["e"]]):
+            raise AssertionError("%s: the other segment does not carry the payload" % name)
+        stats["failing"] += 1
     elif fields[7] != "-":
         if hit != -1:
             raise AssertionError("%s: a noisy frame is decided by the model" % name)
@@ -450,7 +470,7 @@ def check_case(text, stats):
 
 
 def check_files(paths, require_grid):
-    stats = {"bad": 0, "clean": 0, "awgn": 0, "zero": 0, "turn": 0, "filler": 0,
+    stats = {"bad": 0, "clean": 0, "awgn": 0, "zero": 0, "turn": 0, "filler": 0, "failing": 0,
              "mid_beat": 0, "n": set(), "modes": set(), "pc": set(), "parity": set(),
              "list": set()}
     names = set()
@@ -475,8 +495,9 @@ def check_files(paths, require_grid):
             missing.append("odd and even A in one and two segments")
         if stats["list"] != {0, 1, 2, 3}:
             missing.append("every list size")
-        if not stats["mid_beat"] or not stats["turn"] or not stats["filler"]:
-            missing.append("a second segment mid-beat, a 32-copy turn and a filler bit of 1")
+        if not all(stats[key] for key in ("mid_beat", "turn", "filler", "failing")):
+            missing.append("a second segment mid-beat, a 32-copy turn, a filler bit of 1 and a "
+                           "failing segment")
         if stats["bad"] < len(MALFORMED_FIELDS) + len(MALFORMED_LENGTHS):
             missing.append("every malformed case")
         if missing:
@@ -523,9 +544,9 @@ def main():
             print("uci_cases check: %s" % error)
             return 1
         print("uci_cases check: %d clean, %d noisy, %d erased, %d saturating, %d filler, "
-              "%d malformed, N %s" % (stats["clean"], stats["awgn"], stats["zero"],
-                                      stats["turn"], stats["filler"], stats["bad"],
-                                      sorted(1 << n for n in stats["n"])))
+              "%d failing, %d malformed, N %s" % (
+                  stats["clean"], stats["awgn"], stats["zero"], stats["turn"], stats["filler"],
+                  stats["failing"], stats["bad"], sorted(1 << n for n in stats["n"])))
         return 0
 
     lines = {"grid": grid_cases, "awgn": awgn_cases, "directed": directed_cases}[args.kind](args)
