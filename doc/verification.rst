@@ -712,6 +712,513 @@ at level 4 is 1.9 points, against 0.9 points at 160. The 160-hypothesis run
 takes 64 to 89 s of one core, where the earlier run of 16 took 7 s, so it
 starts with the longest tests of ``make test-top``.
 
+Uplink decoding
+---------------
+
+This section is the plan for verifying UCI_DECODE in the build
+``basestation`` (``LAYOUT_BUILD=basestation``), which decodes the uplink
+codes of the Decoder algorithm chapter (section Uplink decoding) at decoder N
+up to 1,024. The RTL and the uplink decoding of the C model are not written
+yet. Of this section only the case generator and its check exist and run.
+The testbenches, tests, checker assertions, cover points, proofs and make
+targets below are not written, and none of their figures has been measured.
+
+Expected values come from two sources. The payload that a clean frame must
+return, and the codeword its LLRs carry, come from the project's TS 38.212
+chain in ``dv/py/``, where ``enc_ref.py`` encodes and ``nr_polar.py``
+encodes again as an independent check. The verdict, metrics and payload of a
+noisy or erased frame come from the C model over DPI, which will decode
+uplink codes by the rules of the Decoder algorithm chapter. The model must
+also decode every clean frame of the grid to the chain's payload before its
+results are used.
+
+Case generator
+~~~~~~~~~~~~~~
+
+``dv/py/uci_cases.py`` writes the UCI_DECODE cases into
+``build/uci/cases``. A line holds the whole descriptor, the LLR buffer, the
+payload and the expected completion, in the format given at the head of the
+generator. The LLRs of a clean frame are the codeword of ``enc_ref.py`` at
+a magnitude of 1, 4, 10 or 31 with junk in bits 7:6. A noisy frame adds
+white Gaussian noise to the BPSK symbols at an Es/N0 drawn from the code
+rate and an Eb/N0 of 0 to 5 dB, and quantizes to 6 LSBs per noise sigma with
+saturation to -31 and +31, as the model's error-rate runs do. The descriptor's
+src_addr is a byte offset of 0 to 255, which the testbench adds to a base
+aligned to 256 bytes, so the buffer and the second segment start at any byte
+of a beat. With C = 2 and an odd E_UCI the last byte, which no segment uses,
+holds a random LLR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - File
+     - Seed
+     - Cases
+   * - ``uci_grid.txt``
+     - 61
+     - 120 clean frames: 36 fixed jobs that reach N of 32 to 1,024, every
+       rate-matching mode with one segment and with two, codes with three
+       parity-check bits with and without n\ :sub:`PC`\ :sup:`wm`, and odd and
+       even A in one and two segments, then jobs of the encoder test's
+       random grid. L cycles through 1, 2, 4 and 8
+   * - ``uci_directed.txt``
+     - 62
+     - the directed cases and the 27 malformed descriptors of the tables
+       below
+   * - ``uci_awgn.txt``
+     - 63
+     - the first 40 frames of ``uci_awgn_3000.txt``
+   * - ``uci_awgn_3000.txt``
+     - 63
+     - 3,000 noisy frames of the random grid. Each frame draws from its own
+       stream, so the shorter file is the start of the longer one
+
+The check reads the files back and decodes nothing. For every line it
+applies the validity rule of the Interface chapter, written into the check
+from that chapter alone, and requires the line's status to agree. For a
+good line it also requires a code from ``enc_ref.py`` with the same segment
+count, and it re-encodes the expected payload with ``enc_ref.py`` and with
+``nr_polar.py``, which must agree. The LLRs of a clean frame must then be
+non-zero and carry that codeword as their hard decisions, segment by
+segment. The other kinds are checked as follows:
+
+* a 32-copy frame must give the codeword from saturating sums in
+  ascending rate-matched order and a different word from plain sums,
+* a frame with a filler bit of 1 must carry the code of that segment 0 and
+  the payload's own segment 1,
+* a failing frame must carry one segment with every LLR inverted, in
+  repetition mode, and the other segment unchanged,
+* a noisy frame must carry the codeword under a count of sign errors within
+  six standard deviations of the count that its Es/N0 gives.
+
+The check also compares the validity rule with the construction of
+``enc_ref.py`` at 3,000 random lengths, a third of them within 3 of the
+boundaries of the rule, and with ``--require-grid`` it fails unless the
+clean frames reach every N, mode, segment count, parity-check code, list
+size and parity of A, a second segment that starts inside a beat and each
+kind of frame above. A line that does not parse fails it.
+
+``make test-uci-cases`` (part of ``make test``) writes the first three files
+and checks them. It passes with 149 clean, 40 noisy, 3 erased, 2 saturating,
+1 filler, 3 failing and 27 malformed cases, in 30 s of one core. ``make
+uci-cases-3000`` writes and checks the 3,000-frame file, and is not part of
+CI.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The uplink tests will be part of ``make test-top`` at the build
+``basestation``, run as ``make test-basestation``, and each one prints
+``TEST <name> SKIP`` in a build whose BUILD.UCI_DEC is 0. Every test
+compares each completion record field by field (tag, status, hit_count,
+reserved bits, cycles within the bounds of ``cpl_fields``) and, for a
+written result, the header (abs_metric0, abs_metric1, a_len, seg_count,
+reserved bytes 0) and every payload byte up to 16 (1 + ceil(A / 128)). It
+also requires every strobe of the result set, nothing written outside the
+record, and no write of a job without a result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Asserts
+     - Expected from
+   * - ``uci_clean``
+     - every frame of ``uci_grid.txt`` completes with STATUS_OK and
+       hit_count 1, and its payload equals the line's payload bit for bit
+     - the TS 38.212 chain, and the model for the metrics
+   * - ``uci_awgn``
+     - the frames of ``uci_awgn.txt`` give the model's status, hit_count,
+       metrics and payload
+     - the model
+   * - ``uci_awgn_3000``
+     - the same over the 3,000 frames of ``uci_awgn_3000.txt``, with the
+       frames that pass, those with a failing segment and the segments each
+       list engine decoded counted and printed. Not part of CI
+     - the model
+   * - ``uci_directed``
+     - each directed case below
+     - the chain, or the model where the table says so
+   * - ``uci_bad_desc``
+     - each malformed line completes with STATUS_BAD_DESC, its tag and
+       hit_count 0, and no LLR is read and nothing written for it
+     - the Interface chapter, section Validity rules
+   * - ``uci_handset``
+     - in the shipped build BUILD reads 0x0002_48A9 and every line of the
+       three CI files completes with STATUS_BAD_DESC and reads nothing, and
+       in ``basestation`` BUILD reads 0x0012_48AA
+     - the Interface chapter, section Field details
+   * - ``uci_stop``
+     - an abort, and a gather bus error on the LLR buffer, each with one
+       segment's verdict in and the other segment gathered, loaded or
+       decoding, and in segment 0's gather. No result is written, the job
+       gets exactly one completion with STATUS_ABORTED or STATUS_BUS_ERR
+       and hit_count 0 once both list engines have let go of it, and the
+       next job completes exactly
+     - the Interface chapter, sections Uplink decode jobs and Concurrent
+       events
+   * - ``uci_stop_commit``
+     - an abort swept over the cycle in which the second verdict is
+       committed and the cycle in which the result write is issued. Before
+       the issue no result is written and hit_count is 0, and after it the
+       result is written whole and the job completes with STATUS_ABORTED
+       and hit_count 1. The sweep must reach both sides
+     - the Interface chapter, section Concurrent events
+   * - ``uci_write_error``
+     - an error response on the result write gives STATUS_BUS_ERR and one
+       completion
+     - the Interface chapter, section Error handling
+   * - ``uci_reset``
+     - a reset during a two-segment job, in its descriptor read, gather,
+       decode, join and result write, leaves no read or write of the job
+       after it, and an access in the first cycle after it behaves as in
+       ``reset_first_access``
+     - the Interface chapter, section Reset
+   * - ``uci_mixed``
+     - UCI_DECODE jobs between two SEARCH jobs and beside ENCODE jobs on
+       other rings. Decoder jobs complete in dispatch order, a segment
+       decodes on one list engine while a search hypothesis decodes on the
+       other at least once, and every output is exact
+     - the chain and the model
+   * - ``uci_two_engines``
+     - both segments of each two-segment frame of ``uci_grid.txt`` decode at
+       once, one on each list engine, with the verdicts arriving in either
+       order and in one cycle at least once each (a probe on the verdict
+       store, as in ``engine2_hit_order``)
+     - the Interface chapter, section Uplink decode jobs
+
+Directed cases
+~~~~~~~~~~~~~~
+
+These are lines of ``uci_directed.txt``, run by ``uci_directed``. A
+payload-exact case must complete with STATUS_OK, hit_count 1 and the line's
+payload.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Case
+     - Job (A, E\ :sub:`UCI`, L)
+     - Asserts
+   * - ``dr20_rep32_sat``
+     - 12, 8,192, 8
+     - 32 copies of every root LLR at +31 and -32, payload exact
+   * - ``dr20_rep32_turn``, ``rep32_turn_l1``
+     - 12, 8,192, 8 and 1
+     - in every root position 17 copies of the wrong sign and then 15 of
+       the right one, in rate-matched order, so that only saturation after
+       each addition in that order gives the right sign. Payload exact
+   * - ``dr19_a12_e21``, ``dr19_a19_e28``
+     - 12, 21 and 19, 28
+     - the smallest valid E\ :sub:`UCI` of a code with parity-check bits
+       (K + n\ :sub:`PC` = E\ :sub:`r`), payload exact. Their neighbours
+       at 20 and 27 are malformed lines
+   * - ``largest_a_e``, ``l1_two_seg``
+     - 1,706, 16,385, 8 and 1
+     - the largest A and E\ :sub:`UCI`, E\ :sub:`r` = 8,192 with an unused
+       last byte, payload exact
+   * - ``k_equals_er``, ``k_equals_er_two``
+     - 200, 211 and 1,706, 1,728
+     - K equal to E\ :sub:`r`, in one and in two segments, payload exact
+   * - ``seg1_mid_beat``, ``seg1_mid_beat_odd_e``
+     - 1,013, 4,011 and 1,200, 2,421
+     - segment 1 starts inside a beat of the gather (src_addr offsets 7
+       and 13), payload exact
+   * - ``dr16_odd_one_seg``, ``dr16_even_one_seg``
+     - 201, 1,024 and 200, 1,024
+     - one segment with odd and even A, no filler bit, payload exact
+   * - ``dr16_odd_two_seg``, ``dr16_even_two_seg``,
+       ``dr16_odd_two_seg_small``
+     - 1,013, 4,011, 1,014, 4,000 and 361, 1,089
+     - two segments with odd and even A, segment 1 from payload bit
+       (A - 1) / 2 or A / 2, payload exact
+   * - ``root_spc``, ``root_rate1``
+     - 20, 32 and 21, 32
+     - the two jobs whose root is one node, payload exact
+   * - ``zero_llr``, ``zero_llr_pc``, ``zero_llr_two``
+     - 200, 1,024, 16, 240 and 1,013, 4,000
+     - every LLR 0. Status, hit_count and any result as the model gives
+   * - ``l1_n1024``, ``l1_pc_wm``
+     - 400, 1,024 and 16, 240 at L = 1
+     - payload exact at L = 1
+   * - ``pc_wm_rep``, ``pc_wm_punct``, ``pc_short``
+     - 12, 8,192, 16, 240 and 12, 24
+     - parity-check codes with n\ :sub:`PC`\ :sup:`wm` = 1 in repetition and
+       puncturing and with n\ :sub:`PC`\ :sup:`wm` = 0 in shortening,
+       payload exact
+   * - ``filler_one``
+     - 1,013, 4,011
+     - segment 0 is the code of a filler bit of 1 with a CRC that holds
+       over it, so segment 0 is flagged and no result is written.
+       STATUS_OK and hit_count 0, also compared with the model
+   * - ``seg0_fails``, ``seg1_fails``, ``one_seg_fails``
+     - 1,013, 4,000, 1,706, 16,385 and 200, 1,024
+     - one segment's LLRs inverted, which in repetition mode is the
+       codeword with its last CRC bit flipped. The other segment decodes to
+       its verdict, no result is written, and the job completes with
+       STATUS_OK and hit_count 0 after the later verdict. Also compared
+       with the model
+   * - ``decode_time_n1024``, ``dr18_*``
+     - see `Uplink measurements`_
+     - payload exact
+
+The malformed lines are A of 0, 11 and 1,707, E\ :sub:`UCI` of 0, 18, 20 (A
+= 12), 27 (A = 19), 210 (A = 200), 1,727 (A = 1,706), 8,193 (A = 100),
+16,386 (A = 1,706) and 65,535, and a good job with one field made bad:
+list_log2 of 4 or more, rnti_count 1, src_addr bit 40, dst_addr bit 63,
+dst_addr not 16-byte aligned, cand_addr, size1, cce_count, cand_count,
+threshold, rnti[0] or rnti[3] not 0, and reserved bytes 3, 42 and 63.
+
+Uplink measurements
+~~~~~~~~~~~~~~~~~~~
+
+Each measurement fails its test when it misses its target, with memory
+latency 1 unless said otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Measurement
+     - Target
+     - Make target (test)
+   * - decode of N = 1,024, A = 200 (K = 211), E\ :sub:`UCI` = 1,024,
+       L = 8 (``decode_time_n1024``), from the start with the LLRs resident
+       to the verdict
+     - at most 2,600 cycles, and the count of the Decoder algorithm chapter
+       (section Uplink decode cycle count) printed beside it
+     - ``test-basestation`` (``uci_decode_time``)
+   * - front end of each segment, from the cycle its gather takes the LLR
+       stream to its pair loaded, at E\ :sub:`r` of 1,024, 4,096 and 8,192
+       in one- and two-segment jobs (the ``dr18_*`` lines)
+     - at most twice the gather's beats plus 2T + 40 cycles, with the wait
+       from assignment and the boundary stalls of the staging memory
+       printed beside it. The same run with the random memory model is
+       reported only
+     - ``test-basestation`` (``uci_front_end_time``)
+   * - a two-segment job against one of its segments alone (``dr18_*_two``
+       lines)
+     - both segments decoding at once on the two list engines, and the job
+       cycles printed beside the segment's
+     - ``test-basestation`` (``uci_two_seg_time``)
+   * - model error rate against float CA-SCL at L = 8 with the same
+       parity-check rule, 20,000 frames a point
+     - 1% BLER within 0.25 dB, for A = 400, E\ :sub:`UCI` = 1,024 (N =
+       1,024) and A = 16, E\ :sub:`UCI` = 240 (N = 256,
+       n\ :sub:`PC`\ :sup:`wm` = 1)
+     - ``model-bler-uci-1024``, ``model-bler-uci-256``
+
+Design review findings
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Finding
+     - Test or run
+   * - DR16
+     - ``uci_clean`` and the ``dr16_*`` lines of ``uci_directed``: odd and
+       even A in one and two segments from the TS 38.212 chain, payload
+       compared bit for bit. The model runs the same lines in ``make
+       model-test`` (``model-uci``), so a model written from a wrong text
+       cannot agree with the RTL unnoticed
+   * - DR18
+     - ``uci_front_end_time`` at E\ :sub:`r` of 1,024, 4,096 and 8,192 in
+       one- and two-segment jobs, with the budget of twice the beats plus
+       2T + 40
+   * - DR19
+     - ``uci_bad_desc`` (A = 12 with E\ :sub:`UCI` 20, A = 19 with 27) and
+       ``uci_directed`` (A = 12 with 21, A = 19 with 28). ENCODE keeps its
+       cases in ``make test-host``
+   * - DR20
+     - ``dr20_rep32_sat`` and ``dr20_rep32_turn`` at the top level, and
+       ``rrec_rep32`` in ``make test-rrec``
+
+Unit tests
+~~~~~~~~~~
+
+Each unit test below runs at the build ``basestation`` and prints SKIP in a
+build without uplink decoding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Target
+     - Test
+     - Asserts
+   * - ``test-rrec``
+     - ``rrec_chan_deint``
+     - the root LLRs of every E\ :sub:`r` from 18 to 300, of 1,000 random
+       E\ :sub:`r` up to 8,192 and of E\ :sub:`r` = T(T + 1)/2 and one past
+       it for T of 2 to 128, in every mode, equal the model's rate recovery.
+       Writing and reading a segment each take at most
+       ceil(E\ :sub:`r`/16) + T cycles. A segment's writes start no earlier
+       than the last read of the one before, and back-to-back segments of
+       different E\ :sub:`r` follow each other
+   * - ``test-rrec``
+     - ``rrec_rep32``
+     - 32 copies a root position (E\ :sub:`r` = 8,192, N = 256) with sums
+       that saturate and turn, equal to the model
+   * - ``test-cons``
+     - ``cons_uplink_sched``
+     - the schedule of every uplink code at each N from 32 to 1,024 (each K
+       and E\ :sub:`r` with nothing repeated, and at N = 1,024 a sample of
+       400), with and without parity-check bits, equals the model's record
+       for record. Every parity-check position is a PCHECK leaf of one
+       position, the data and parity-check positions equal those of
+       ``enc_ref.py``, and the build rate of the shipped schedule test is
+       kept at N = 512 and printed at N = 1,024
+   * - ``test-engine``
+     - ``engine_uplink``
+     - decodes at N = 1,024 and of every parity-check code (A of 12 to 19
+       over E\ :sub:`r` from K + 3 to 8,192, both values of
+       n\ :sub:`PC`\ :sup:`wm`), clean and noisy, at every L, step for step
+       against the model's trace, including each path's parity-check
+       register after each node
+   * - ``test-crc``
+     - ``crc_uplink``
+     - CRC6 and CRC11 in natural order, the flag raised only at the last
+       CRC bit, no end on the abandonment rule, the filler bit decided as 1
+       flagged, and the payload beats of a hit (ceil(P/64) of them, the bits
+       past P zero) ahead of its verdict, for P up to 1,012
+   * - ``test-srch``
+     - ``srch_uci_join``
+     - one and two segments through the hand-off and the store, verdicts in
+       either order and in one cycle, a failing segment, a stop in each
+       phase, and each segment's payload placed at bit 0 or A - A' of the
+       result buffer
+   * - ``test-dma``
+     - ``dma_gather_byte``
+     - gathers that start at every byte of a beat and end at every byte,
+       with the units read as the Interface chapter (section Memory
+       layouts) gives, and result writes of 2 to 15 beats split at 256-byte
+       boundaries
+   * - ``test-host``
+     - ``host_uci_desc``
+     - every malformed field and length of the UCI_DECODE rule, and opcode
+       4 malformed in a build without uplink decoding
+
+Assertions
+~~~~~~~~~~
+
+Each new interface gets the valid and ready rules of ``gal_stream_chk``
+(valid held until ready, data stable while held, no valid in reset), bound
+on the interface by the checker of the unit that drives it. The checkers
+also assert:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Checker
+     - Assertions
+   * - ``gal_host_chk``
+     - a UCI_DECODE reaches the decoder only when UciDecode is 1 and the
+       rule of the Interface chapter holds, recomputed in the checker, and
+       its segment count and E\ :sub:`r` equal the rule's
+   * - ``gal_dma_chk``
+     - a segment's gather reads from the unit that holds its first byte to
+       the unit that holds its last and passes exactly E\ :sub:`r` LLRs,
+       and a result write has 1 + ceil(A / 128) beats with every strobe set
+   * - ``gal_rrec_chk``
+     - no staging memory address is written again before it is read, each
+       address is read once for each segment, and a segment takes at most
+       one stall per column or row boundary
+   * - ``gal_cons_chk``
+     - every parity-check position of an uplink schedule is a PCHECK leaf
+       of one position and no other node holds one, and the records cover
+       positions 0 to N - 1 in order
+   * - ``gal_tree_chk``
+     - each path's register after a node equals the register recomputed
+       from its parent's by the S-step rule of the Decoder algorithm chapter
+       (section Parity-check register), and a survivor takes its parent's
+       register
+   * - ``gal_node_chk``
+     - a PCHECK leaf has one candidate whose bit is the path's register bit,
+       and ``a_bits_consistent`` holds for uplink codes with every
+       parity-check bit equal to the unrolled register rule
+   * - ``gal_crc_chk``
+     - no flag before the last CRC bit, no hit with a CRC mismatch or a
+       filler bit of 1, no end on the abandonment rule for an uplink code,
+       and payload beats only for a hit and before its verdict
+   * - ``gal_srch_chk``
+     - a result write is issued only after every segment of the job is
+       committed as a hit and before any stop of the job, at most once a
+       job, and every pair of the job is released before its completion
+
+Cover points
+~~~~~~~~~~~~
+
+A cover group ``uci_cg`` in ``dv/tb/gal_tb_cover.sv`` is sampled at every
+UCI_DECODE completion with STATUS_OK, and ``uci_stop_cg`` at every one with
+STATUS_ABORTED or STATUS_BUS_ERR. ``make coverage`` fails on a bin never
+hit in the ``basestation`` runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Group
+     - Bins
+   * - ``uci_cg``
+     - segment count (1, 2) x result written or not, parity-check code
+       (none, n\ :sub:`PC`\ :sup:`wm` = 0, n\ :sub:`PC`\ :sup:`wm` = 1), N
+       (32 to 1,024, 6 bins), rate-matching mode x segment count, 32 copies
+       a root position, a second segment that starts inside a beat, both
+       segments decoding at once
+   * - ``uci_stop_cg``
+     - stop (abort, bus error) x phase (queued, held, segment 0 front end,
+       one verdict in and the other running, result write issued)
+
+Line and branch coverage of the new logic must reach 90% at the build
+``basestation``.
+
+Proof
+~~~~~
+
+``make formal`` will prove the segment join of gal_srch (the store's two
+verdicts of a job, the result buffer and the result write) by k-induction at
+a small size, one or two segments of at most 2 payload beats and two list
+engines, with the inputs' rules assumed. The properties are those of
+``gal_srch_chk`` above, and also: a segment's payload is written into the
+buffer once, at its offset, and a stop in any cycle leaves no result write.
+Cover tasks reach verdicts in either order, both in one cycle, and a stop in
+the cycle of the second commit. The task names are to be given in
+``dv/formal/README.md`` with the RTL.
+
+Make targets
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Make target
+     - Runs
+     - In CI
+   * - ``test-uci-cases``
+     - the case files and their check. Exists and passes
+     - yes, in ``make test``
+   * - ``uci-cases-3000``
+     - the 3,000-frame case file and its check. Exists
+     - no
+   * - ``test-basestation``
+     - lint and the unit and top-level uplink tests at the build
+       ``basestation``, in ``build/builds/basestation``, within 30 minutes
+       on 8 cores and 100 on 2
+     - yes
+   * - ``test-top-uci-3000``
+     - ``uci_awgn_3000`` at the build ``basestation``
+     - no
+   * - ``model-bler-uci-1024``, ``model-bler-uci-256``
+     - the two error-rate points above
+     - no
+
 Layout builds
 -------------
 

@@ -120,7 +120,7 @@ def descriptor(rng, a, e_uci, list_log2, src_offset, dst_offset=0):
 
 
 def quantize(values):
-    return np.clip(np.sign(values) * np.floor(np.abs(values) + 0.5), LLR_MIN, LLR_MAX).astype(int)
+    return np.clip(np.floor(values + 0.5), -LLR_MAX, LLR_MAX).astype(int)
 
 
 def with_junk(rng, llr):
@@ -431,11 +431,11 @@ def check_case(text, stats):
     elif fields[7] != "-":
         if hit != -1:
             raise AssertionError("%s: a noisy frame is decided by the model" % name)
+        # a wrong sign needs the scaled noise past the symbol and half an LSB beyond it
         sigma = math.sqrt(1.0 / (2.0 * 10.0 ** (int(fields[7]) / 1000.0)))
-        p = 0.5 * math.erfc(1.0 / (sigma * math.sqrt(2.0)))
-        nonzero = llr != 0
-        errors = int(np.sum(sign[nonzero] != codeword[nonzero]))
-        expected = p * nonzero.sum()
+        p = 0.5 * math.erfc((0.5 + LSB_PER_SIGMA / sigma) / (LSB_PER_SIGMA * math.sqrt(2.0)))
+        errors = int(np.sum((llr != 0) & (sign != codeword)))
+        expected = p * used
         if abs(errors - expected) > 6.0 * math.sqrt(expected * (1 - p)) + 3:
             raise AssertionError("%s: %d sign errors where the SNR gives %.1f"
                                  % (name, errors, expected))
