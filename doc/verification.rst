@@ -793,7 +793,7 @@ segment. The other kinds are checked as follows:
   six standard deviations of the count that its Es/N0 gives.
 
 The check also compares the validity rule with the construction of
-``enc_ref.py`` at 3,000 random lengths, a third of them within 3 of the
+``enc_ref.py`` at 3,000 random lengths, a third of them close to the
 boundaries of the rule, and with ``--require-grid`` it fails unless the
 clean frames reach every N, mode, segment count, parity-check code, list
 size and parity of A, a second segment that starts inside a beat and each
@@ -801,7 +801,8 @@ kind of frame above. A line that does not parse fails it.
 
 ``make test-uci-cases`` (part of ``make test``) writes the first three files
 and checks them. It passes with 149 clean, 40 noisy, 3 erased, 2 saturating,
-1 filler, 3 failing and 27 malformed cases, in 30 s of one core. ``make
+1 filler, 3 failing and 27 malformed cases, in about 25 s of processor time
+(``taskset -c 2-3 make test-uci-cases``). ``make
 uci-cases-3000`` writes and checks the 3,000-frame file, and is not part of
 CI.
 
@@ -809,12 +810,14 @@ Top-level tests
 ~~~~~~~~~~~~~~~
 
 The uplink tests will be part of ``make test-top`` at the build
-``basestation``, run as ``make test-basestation``, and each one prints
-``TEST <name> SKIP`` in a build whose BUILD.UCI_DEC is 0. Every test
+``basestation``, run as ``make test-basestation``, and each one but
+``uci_handset`` prints ``TEST <name> SKIP`` in a build whose BUILD.UCI_DEC is
+0. Every test
 compares each completion record field by field (tag, status, hit_count,
 reserved bits, cycles within the bounds of ``cpl_fields``) and, for a
 written result, the header (abs_metric0, abs_metric1, a_len, seg_count,
-reserved bytes 0) and every payload byte up to 16 (1 + ceil(A / 128)). It
+reserved bytes 0) and every other byte of the 16 (1 + ceil(A / 128)) of the
+record. It
 also requires every strobe of the result set, nothing written outside the
 record, and no write of a job without a result.
 
@@ -851,9 +854,9 @@ record, and no write of a job without a result.
        in ``basestation`` BUILD reads 0x0012_48AA
      - the Interface chapter, section Field details
    * - ``uci_stop``
-     - an abort, and a gather bus error on the LLR buffer, each with one
-       segment's verdict in and the other segment gathered, loaded or
-       decoding, and in segment 0's gather. No result is written, the job
+     - an abort, and a gather bus error on the LLR buffer, each taken with
+       one segment's verdict in and the other segment gathered, loaded or
+       decoding, and during segment 0's gather. No result is written, the job
        gets exactly one completion with STATUS_ABORTED or STATUS_BUS_ERR
        and hit_count 0 once both list engines have let go of it, and the
        next job completes exactly
@@ -868,7 +871,8 @@ record, and no write of a job without a result.
      - the Interface chapter, section Concurrent events
    * - ``uci_write_error``
      - an error response on the result write gives STATUS_BUS_ERR and one
-       completion
+       completion. hit_count is not checked until the Interface chapter
+       gives it for this case
      - the Interface chapter, section Error handling
    * - ``uci_reset``
      - a reset during a two-segment job, in its descriptor read, gather,
@@ -965,9 +969,10 @@ payload.
      - see `Uplink measurements`_
      - payload exact
 
-The malformed lines are A of 0, 11 and 1,707, E\ :sub:`UCI` of 0, 18, 20 (A
-= 12), 27 (A = 19), 210 (A = 200), 1,727 (A = 1,706), 8,193 (A = 100),
-16,386 (A = 1,706) and 65,535, and a good job with one field made bad:
+The malformed lines are A of 0 and 11 (E\ :sub:`UCI` = 100) and 1,707
+(16,385), E\ :sub:`UCI` of 18 and 20 (A = 12), 27 (A = 19), 210 (A = 200),
+1,727 and 16,386 (A = 1,706), and 0, 8,193 and 65,535 (A = 100), and a good
+job with one field made bad:
 list_log2 of 4 or more, rnti_count 1, src_addr bit 40, dst_addr bit 63,
 dst_addr not 16-byte aligned, cand_addr, size1, cce_count, cand_count,
 threshold, rnti[0] or rnti[3] not 0, and reserved bytes 3, 42 and 63.
@@ -1066,10 +1071,9 @@ build without uplink decoding.
        that saturate and turn, equal to the model
    * - ``test-cons``
      - ``cons_uplink_sched``
-     - the schedule of every uplink code at each N from 32 to 1,024 (each K
-       and E\ :sub:`r` with nothing repeated, and at N = 1,024 a sample of
-       400), with and without parity-check bits, equals the model's record
-       for record. Every parity-check position is a PCHECK leaf of one
+     - the schedules of 400 random uplink codes at each N from 32 to 1,024
+       in every mode, and of every parity-check code with E\ :sub:`r` up to
+       300, equal the model's record for record. Every parity-check position is a PCHECK leaf of one
        position, the data and parity-check positions equal those of
        ``enc_ref.py``, and the build rate of the shipped schedule test is
        kept at N = 512 and printed at N = 1,024

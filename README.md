@@ -136,6 +136,7 @@ stages still run.
 | `mutants`, `mutants-eqy` | the rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit's test, and the equivalence proofs of the rows that survive |
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold, with the frames each list engine decoded; it fails unless each list engine decoded at least a third of them |
+| `uci-cases-3000` | writes the 3,000 noisy UCI_DECODE frames of the planned `uci_awgn_3000` test and checks them against the encoder without decoding them; not part of `test` or CI |
 | `test-top-noise [NOISE_FRAMES=<n>]` | the top-level noise-time test with 200 noise frames per level unless given |
 | `test-top-search-engines [BENCH_RESEED=<n>]` | `search_bench` at threshold 0 in this build and in the build `engine1` (built in `build/builds/engine1`), with each benchmark run's stimulus drawn from `BENCH_RESEED` so that both builds run the same benchmark. It fails unless this build takes at most 60% of the one-engine cycles with both memory models and every planted DCI is found in both. It is not part of `test` or CI |
 | `synth [SYNTH_TOP=<module>] [LAYOUT_BUILD=<build>] [SYNTH_STAGES=0]` | synthesis and pre-placement timing at the slow corner of the whole design, of one unit or of one of gal_enc's parts, at full size or at a layout build, with slack, cells and area per unit and the list-step loop stage by stage unless `SYNTH_STAGES=0` |
@@ -286,6 +287,9 @@ and `dv/formal/known_failures.txt`.
   1,024) is specified in the Interface chapter but not yet built. No RTL
   decodes uplink codes, so opcode 4 is malformed in every build today, and
   the design review's findings DR16 and DR18 to DR20 have no test yet.
+  The Verification chapter (section Uplink decoding) gives the plan of its
+  tests. Of these only the case generator `dv/py/uci_cases.py` and its check
+  (`test-uci-cases`, which decodes nothing) exist.
 - The noise-only decode time in a blind search sits at its 45% target at
   level 4, and `top.search_noise_time` (listed) fails there. Over 200
   hypotheses of each kind (`test-top-search-noise`) list engines 0 and 1
