@@ -802,9 +802,9 @@ kind of frame above. A line that does not parse fails it.
 ``make test-uci-cases`` (part of ``make test``) writes the first three files
 and checks them. It passes with 149 clean, 40 noisy, 3 erased, 2 saturating,
 1 filler, 3 failing and 27 malformed cases, in about 25 s of processor time
-(``taskset -c 2-3 make test-uci-cases``). ``make
-uci-cases-3000`` writes and checks the 3,000-frame file, and is not part of
-CI.
+(``taskset -c 2-3 make test-uci-cases``). ``make uci-cases-3000`` writes
+the 3,000-frame file (21 MB) and checks it, and passes in about 300 s of
+processor time. It is not part of CI.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
