@@ -1661,7 +1661,8 @@ A job must meet the ENCODE validity rule of the interface specification,
 which admits a segment only when K + n\ :sub:`PC` <= E\ :sub:`r`. That is
 enough for the construction below. In shortening mode the pre-frozen set
 leaves exactly E\ :sub:`r` positions and in repetition mode all N, and in
-puncturing mode, where the indices below T are frozen as well, it leaves at
+puncturing mode, where the indices below the puncturing bound of `Frozen set`_
+are frozen as well, it leaves at
 least K + n\ :sub:`PC` positions for every E\ :sub:`r` from 18 to 8,192 and
 every K that the rule admits.
 
@@ -1927,14 +1928,16 @@ e\ :sub:`2`, e\ :sub:`6`, e\ :sub:`3`.
 
 gal_rrec stages one segment of up to 8,192 LLRs in a memory that is written
 in received order and read in row order, that is in ascending k. Both sides
-move 16 LLRs a cycle. A write cycle takes up to 16 consecutive received LLRs
-of one column, and a read cycle returns e\ :sub:`16b` ... e\ :sub:`16b+15`,
-the aligned group that a DECODE gather beat of the same bytes would carry
-(the last group holds fewer when 16 does not divide E\ :sub:`r`). A write
-group that spans a column boundary, and a read group that spans a row
-boundary, may take one more cycle, and no other stall is allowed. Writing a
-segment thus takes at most ceil(E\ :sub:`r`/16) + T cycles and reading it
-as many. The memory holds one segment, so the writes of the next segment
+move 16 LLRs a cycle. A write cycle takes up to 16 consecutive received
+LLRs, and a read cycle returns e\ :sub:`16b` ... e\ :sub:`16b+15`, the
+aligned group that a DECODE gather beat of the same bytes would carry (the
+last group holds fewer when 16 does not divide E\ :sub:`r`). Each column
+boundary that a write group crosses, and each row boundary that a read group
+crosses, may cost one more cycle, and no other stall is allowed. A group near
+the end of the triangle can cross several, because the last columns and rows
+are short. There are fewer than T boundaries of each kind, so writing a
+segment takes at most ceil(E\ :sub:`r`/16) + T cycles and reading it as
+many. The memory holds one segment, so the writes of the next segment
 wait until the last group of the one before has been read.
 
 The groups read out feed the bit selection of `Rate recovery`_ unchanged.

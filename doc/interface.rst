@@ -1014,7 +1014,8 @@ Error handling
      - The job stops and completes with STATUS_BUS_ERR, hit_count counting
        the hits already written. A UCI_DECODE writes no result.
    * - Error response on a hit, result or codeword write
-     - The job completes with STATUS_BUS_ERR
+     - The job completes with STATUS_BUS_ERR. A hit or result write that
+       was issued counts in hit_count, also when its response is the error
    * - Error response on a completion write
      - STATUS.FATAL and IRQ_STATUS.FATAL are set, no job is dispatched, the
        record and its ring entry are kept and later completions queue behind
@@ -1158,8 +1159,8 @@ outcome is as follows.
      - The running decode is stopped and no result is written. The job gets
        exactly one completion, STATUS_ABORTED or STATUS_BUS_ERR with
        hit_count 0, once both list engines have let go of it.
-   * - Abort or bus error of a UCI_DECODE in the cycle its second verdict is
-       committed
+   * - Abort or bus error of a UCI_DECODE in the cycle in which its second
+       verdict would be committed
      - The stop wins. The verdict is discarded and no result is written.
    * - Abort of a UCI_DECODE after its result write was issued
      - The write is completed, and the job completes with STATUS_ABORTED and
