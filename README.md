@@ -172,15 +172,15 @@ and 2,505 s, lint 575 s and 316 s, formal 579 s and 678 s, mutants 512 s
 and 1,365 s, elab 408 s and 218 s, mutants-eqy 117 s and 142 s, and
 coverage 4 s and 4 s.
 
-On two cores (`taskset -c 0,1` and `JOBS=2`, fresh clone of ae7a250, the
-two-engine RTL of release 1.1, not repeated on this tree, empty HOME, the other six cores running a
-gate-level reset check for the first five minutes) `.ci/run` passed in 2,703 s (45 minutes) with about 5,240 s of processor
-time: test 621 passed and 0 failed with `top.front_end_time` and
-`top.search_noise_time` listed, coverage passed, formal 29 of 29,
+On two cores (`taskset -c 0,1` and `JOBS=2`, fresh clone of eb21e2b, empty
+HOME, the other six cores running builds and unit tests of other work)
+`.ci/run` passed in 2,732 s (46 minutes) with about 5,320 s of processor
+time: test 645 passed and 0 failed with `top.front_end_time` and
+`top.search_noise_time` listed, coverage passed, formal 32 of 32,
 mutants-eqy 6 of 6, and mutants killed 36 of 42 rows with the other 6 proved
-equivalent. Its stages took, in wall and processor time, test 2,540 s and
-2,281 s, mutants 2,702 s and 1,579 s, formal 1,280 s and 695 s, lint 1,298 s
-and 326 s, elab 656 s and 209 s, mutants-eqy 181 s and 142 s, and coverage
+equivalent. Its stages took, in wall and processor time, test 2,726 s and
+2,523 s, mutants 2,705 s and 1,412 s, formal 1,491 s and 710 s, lint 1,475 s
+and 327 s, elab 692 s and 212 s, mutants-eqy 162 s and 130 s, and coverage
 4 s and 3 s. The test stage, most of it the top-level testbench build and
 its tests, and the mutant rows that wait for it set the wall time. The
 Verification chapter (section CI time) gives the cost of each step.
