@@ -82,10 +82,10 @@ module gal_rrec
 
   // The root buffer is DecNMax / 16 segments of 16 entries, and entry 16 * g + (j ^
   // SlotSwizzle[g]) is slot j of segment g. Slot j is fed by one write lane only. The swizzle
-  // is printed by gal_rrec_slot_gen.py for N = 512, which searches for one under which no
+  // is printed by gal_rrec_slot_gen.py for N = 1,024, which searches for one under which no
   // aligned beat of any code length puts two lanes into the same slot. A build with a smaller
   // DecNMax uses the first entries, as segment g only holds codes of N above 16 * g.
-  localparam logic [LaneW-1:0] SlotSwizzle[32] = '{
+  localparam logic [LaneW-1:0] SlotSwizzle[64] = '{
       4'd0,
       4'd12,
       4'd0,
@@ -101,6 +101,38 @@ module gal_rrec
       4'd0,
       4'd0,
       4'd8,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
+      4'd0,
       4'd0,
       4'd0,
       4'd0,
@@ -287,18 +319,32 @@ module gal_rrec
   // plain index makes synthesis infer a ROM larger than the flow accepts.
   assign beat_hot = BeatCount'(1) << beat_q;
 
+  // one block per slot, to keep each loop nest under the unroll limit of the synthesis front
+  // end at N = 1,024
+  for (genvar j = 0; j < Lanes; j++) begin : g_slot_route
+    logic [Lanes-1:0] lane_hot;
+    logic [SegW-1:0] seg;
+
+    always_comb begin
+      lane_hot = '0;
+      seg = '0;
+      for (int n = 0; n < LogNCount; n++) begin
+        for (int b = 0; b < BeatCount; b++) begin
+          lane_hot |= {Lanes{code_hot_q[n] & beat_hot[b]}} & (Lanes'(1) << SourceLane[n][b][j]);
+          seg |= {SegW{code_hot_q[n] & beat_hot[b]}} & SourceSeg[n][b][j];
+        end
+      end
+    end
+
+    assign slot_lane_hot[j] = lane_hot;
+    assign slot_seg[j] = seg;
+  end
+
   always_comb begin
-    slot_lane_hot = '0;
-    slot_seg = '0;
     slot_port = '0;
     beat_rows = '0;
     for (int n = 0; n < LogNCount; n++) begin
       for (int b = 0; b < BeatCount; b++) begin
-        for (int j = 0; j < Lanes; j++) begin
-          slot_lane_hot[j] |= {Lanes{code_hot_q[n] & beat_hot[b]}}
-              & (Lanes'(1) << SourceLane[n][b][j]);
-          slot_seg[j] |= {SegW{code_hot_q[n] & beat_hot[b]}} & SourceSeg[n][b][j];
-        end
         slot_port |= {Lanes{code_hot_q[n] & beat_hot[b]}} & SourcePort[n][b];
         for (int r = 0; r < 2; r++) begin
           beat_rows[r] |= {RootRowW{code_hot_q[n] & beat_hot[b]}} & BeatRows[n][b][r];

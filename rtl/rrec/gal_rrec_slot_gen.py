@@ -3,15 +3,16 @@
 
 Entry 16 * g + (j ^ swizzle[g]) of a root buffer sits in slot j of segment g.
 The search finds a swizzle under which the 16 lanes of every aligned beat of
-every code length land in 16 different slots. Segments 16 to 31 only hold
-N = 512, where any value works, so they are kept at zero. The result is
+every code length land in 16 different slots. Segments 16 to 63 only hold
+N = 512 or 1,024, where any value works, so they are kept at zero. The result is
 printed as the SlotSwizzle table of gal_rrec.sv.
 """
 
 SUB_BLOCK = [0, 1, 2, 4, 3, 5, 6, 7, 8, 16, 9, 17, 10, 18, 11, 19,
              12, 20, 13, 21, 14, 22, 15, 23, 24, 25, 26, 28, 27, 29, 30, 31]
 LANES = 16
-SEGMENTS = 32
+LOG_N_MAX = 10
+SEGMENTS = (1 << LOG_N_MAX) // LANES
 FREE_SEGMENTS = 16
 
 
@@ -22,7 +23,7 @@ def position(n_log2, beat, lane):
 
 
 def conflict_free(swizzle):
-    for n_log2 in range(5, 10):
+    for n_log2 in range(5, LOG_N_MAX + 1):
         for beat in range((1 << n_log2) // LANES):
             slots = set()
             for lane in range(LANES):
