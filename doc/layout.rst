@@ -105,15 +105,28 @@ into ``build/synth/<module>-<build>``.
    * - ``GAL_ENGINE_COUNT``
      - ``EngineCount``
      - 2
+   * - ``GAL_UCI_DECODE``
+     - ``UciDecode``
+     - 0
 
-``EngineCount`` must be 1 or 2, and gal_pkg stops elaboration with an error
-naming ``GAL_ENGINE_COUNT`` at any other value.
+gal_pkg stops elaboration with an error that names the define at any
+combination outside these rules:
+
+- ``EngineCount`` is 1 or 2.
+- ``UciDecode`` is 0 or 1.
+- ``DecLogNMax`` is 5 to 10.
+- ``DecLogNMax`` is 10 exactly when ``UciDecode`` is 1, because no downlink
+  code is longer than 512 and the uplink codes reach 1,024.
+- ``DecLogNMax`` does not exceed ``EncLogNMax``, because gal_cons ranks the
+  decoder's positions from the encoder's reliability table.
+
+Downlink codes keep the nmax of 9 at every build. ``DciLogNMax`` is the
+smaller of 9 and ``DecLogNMax``, and gal_cons_params clamps the code length
+of a DECODE or SEARCH hypothesis to it.
 
 The layout builds keep ``FgWidth`` at most half of the decoder's N and
 ``NodeMax`` at most ``FgWidth``, as the full build does, and no other shape
-has been tested. ``DecLogNMax`` must not exceed ``EncLogNMax``, because
-gal_cons ranks the decoder's positions from the encoder's reliability table.
-A decoder N of 64 and an encoder N of 128 are the smallest sizes that have
+has been tested. A decoder N of 64 and an encoder N of 128 are the smallest sizes that have
 been linted, and ``enc-n128`` takes both. An encoder N of 64 does not
 elaborate, because it leaves gal_cons_rank's mask-beat index with no bits.
 At a decoder N of 128 an f/g width of 64 leaves gal_tree_psum's
@@ -185,8 +198,14 @@ survivor's parent from the same field at every list size.
    * - ``engine1``
      - ``GAL_ENGINE_COUNT=1``
      - none (the one-engine design)
+   * - ``basestation``
+     - ``GAL_DEC_LOG_N_MAX=10 GAL_UCI_DECODE=1``
+     - none (the base-station design)
 
 ``engine1`` is the whole design with one list engine, as in release 1.0.
+``basestation`` is a product build, the whole design with decoder N up to
+1,024 and uplink decoding present, and the logic of uplink decoding sits in
+generate blocks that ``UciDecode`` turns off in every other build.
 ``top-small`` is the build of the whole design for its gate-level test
 (Synthesis chapter, section Whole design at top-small). No unit is laid out
 at it, and ``make test-builds`` runs no unit test at it.

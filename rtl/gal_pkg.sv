@@ -22,9 +22,44 @@ package gal_pkg;
 `ifndef GAL_ENGINE_COUNT
   `define GAL_ENGINE_COUNT 2
 `endif
+`ifndef GAL_UCI_DECODE
+  `define GAL_UCI_DECODE 0
+`endif
+
+  // uplink decoding needs the uplink nmax of 10, and no downlink code is longer than 512, so a
+  // build takes a decoder N of 1,024 exactly when it decodes uplink codes. gal_cons ranks the
+  // decoder's positions from the encoder's reliability table
+  function automatic int unsigned uci_decode_checked(input int unsigned uci_decode,
+                                                     input int unsigned dec_log_n_max,
+                                                     input int unsigned enc_log_n_max);
+    if (uci_decode > 1) begin
+      $fatal(1, "gal_pkg: GAL_UCI_DECODE is %0d, and only 0 or 1 is supported", uci_decode);
+    end
+    if (dec_log_n_max < 5 || dec_log_n_max > 10) begin
+      $fatal(1, "gal_pkg: GAL_DEC_LOG_N_MAX is %0d, outside 5 to 10", dec_log_n_max);
+    end
+    if (uci_decode == 1 && dec_log_n_max != 10) begin
+      $fatal(1, "gal_pkg: GAL_UCI_DECODE needs GAL_DEC_LOG_N_MAX of 10, not %0d", dec_log_n_max);
+    end
+    if (uci_decode == 0 && dec_log_n_max > 9) begin
+      $fatal(1, "gal_pkg: GAL_DEC_LOG_N_MAX of %0d needs GAL_UCI_DECODE", dec_log_n_max);
+    end
+    if (dec_log_n_max > enc_log_n_max) begin
+      $fatal(1, "gal_pkg: GAL_DEC_LOG_N_MAX of %0d exceeds GAL_ENC_LOG_N_MAX of %0d",
+             dec_log_n_max, enc_log_n_max);
+    end
+    return uci_decode;
+  endfunction
+
+  localparam int unsigned UciDecode =
+      uci_decode_checked(`GAL_UCI_DECODE, `GAL_DEC_LOG_N_MAX, `GAL_ENC_LOG_N_MAX);
   localparam int unsigned DecLogNMin = 5;
   localparam int unsigned DecLogNMax = `GAL_DEC_LOG_N_MAX;
   localparam int unsigned DecNMax = 1 << DecLogNMax;
+
+  // downlink codes keep their nmax of 9 in a build that decodes longer uplink codes
+  localparam int unsigned DciLogNMax = (DecLogNMax < 9) ? DecLogNMax : 9;
+  localparam int unsigned DciNMax = 1 << DciLogNMax;
   localparam int unsigned EncLogNMax = `GAL_ENC_LOG_N_MAX;
   localparam int unsigned EncNMax = 1 << EncLogNMax;
   localparam int unsigned LogNW = 4;

@@ -1,5 +1,6 @@
 # named builds of gal_pkg: the defines that lower its base sizes, full size when none is named
-LAYOUT_BUILDS := list2-n128 list2-n64 list1-n128 list1-n64 n128 enc-n128 top-small engine1
+LAYOUT_BUILDS := list2-n128 list2-n64 list1-n128 list1-n64 n128 enc-n128 top-small engine1 \
+  basestation
 
 BUILD_DEFINES_list2-n128 := GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=7 GAL_FG_WIDTH=16 GAL_NODE_MAX=16
 BUILD_DEFINES_list2-n64 := GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=6 GAL_FG_WIDTH=16 GAL_NODE_MAX=16
@@ -16,6 +17,9 @@ BUILD_DEFINES_top-small := GAL_LIST_MAX=2 GAL_DEC_LOG_N_MAX=7 GAL_ENC_LOG_N_MAX=
 
 # the whole design with one list engine, as in release 1.0
 BUILD_DEFINES_engine1 := GAL_ENGINE_COUNT=1
+
+# the whole design with uplink decoding, at decoder N of 1,024
+BUILD_DEFINES_basestation := GAL_DEC_LOG_N_MAX=10 GAL_UCI_DECODE=1
 
 # layout build of each unit past 40,000 cells at full size
 LAYOUT_BUILD_gal_rrec := list1-n64
