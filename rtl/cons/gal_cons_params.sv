@@ -127,8 +127,8 @@ module gal_cons_params
 
   always_ff @(posedge clk) begin
     if (advance && valid_s2) begin
-      if (n_min > LogNW'(DecLogNMax)) begin
-        n_log2_s3 <= LogNW'(DecLogNMax);
+      if (n_min > LogNW'(DciLogNMax)) begin
+        n_log2_s3 <= LogNW'(DciLogNMax);
       end else if (n_min < LogNW'(DecLogNMin)) begin
         n_log2_s3 <= LogNW'(DecLogNMin);
       end else begin

@@ -16,8 +16,8 @@ module gal_cons_tb;
   localparam int DirectedE[4] = '{432, 351, 321, 25};
 
   // a repetition, a punctured and a shortened code at the N of a build below the full size
-  localparam int BuildModeA[3] = '{1, 1, DecNMax / 2 - DciCrcW};
-  localparam int BuildModeE[3] = '{DecNMax, DecNMax - 4, DecNMax - 1};
+  localparam int BuildModeA[3] = '{1, 1, DciNMax / 2 - DciCrcW};
+  localparam int BuildModeE[3] = '{DciNMax, DciNMax - 4, DciNMax - 1};
 
   typedef struct {
     int n_log2;
@@ -319,7 +319,7 @@ module gal_cons_tb;
           int mode;
           int status = gal_model_code_params(a, e, n_log2, mode);
           checks++;
-          if (status >= 0 && n_log2 > int'(DecLogNMax)) begin
+          if (status >= 0 && n_log2 > int'(DciLogNMax)) begin
             checks--;
             params_skipped++;
           end else if (status < 0) begin
@@ -460,7 +460,7 @@ module gal_cons_tb;
       fail($sformatf("test drew an invalid code A=%0d E=%0d", a, e));
       return;
     end
-    if (n_log2 > int'(DecLogNMax)) begin
+    if (n_log2 > int'(DciLogNMax)) begin
       builds_skipped++;
       return;
     end
@@ -717,10 +717,10 @@ module gal_cons_tb;
       for (int i = 0; i < CrcAMax; i++) begin
         int a = (direction == 0) ? CrcAMax - i : i + 1;
         int k = a + DciCrcW;
-        for (int e = k; e <= 2 * DecNMax && e <= EMax; e++) begin
+        for (int e = k; e <= 2 * DciNMax && e <= EMax; e++) begin
           int n_log2;
           int mode;
-          if (gal_model_code_params(a, e, n_log2, mode) < 0 || n_log2 > int'(DecLogNMax)) continue;
+          if (gal_model_code_params(a, e, n_log2, mode) < 0 || n_log2 > int'(DciLogNMax)) continue;
           if (!found[n_log2][mode]) begin
             found[n_log2][mode] = 1'b1;
             code_a.push_back(a);
@@ -736,10 +736,10 @@ module gal_cons_tb;
   task automatic full_size_codes(ref int code_a[$], ref int code_e[$]);
     for (int a = 1; a <= int'(CrcAMax); a++) begin
       int k = a + DciCrcW;
-      for (int e = k; e <= int'(DecNMax); e++) begin
+      for (int e = k; e <= int'(DciNMax); e++) begin
         int n_log2;
         int mode;
-        if (gal_model_code_params(a, e, n_log2, mode) < 0 || n_log2 != int'(DecLogNMax)) continue;
+        if (gal_model_code_params(a, e, n_log2, mode) < 0 || n_log2 != int'(DciLogNMax)) continue;
         code_a.push_back(a);
         code_e.push_back(e);
       end
@@ -833,7 +833,7 @@ module gal_cons_tb;
     // a build below N = 512 takes codes of its largest N, as the others would be skipped
     int codes_a[4] = '{40, 40, 40, 57};
     int codes_e[4] = '{432, 864, 1728, 432};
-    int small_a = DecNMax / 2 - DciCrcW;
+    int small_a = DciNMax / 2 - DciCrcW;
     int run_length = 3 * PairCount;
     int build_cycles;
     reused = 0;
@@ -842,9 +842,9 @@ module gal_cons_tb;
     held_a = '{default: -1};
     held_e = '{default: -1};
     pair_order.delete();
-    if (DecNMax < 512) begin
+    if (DciNMax < 512) begin
       codes_a = '{small_a, small_a, small_a, small_a + 4};
-      codes_e = '{DecNMax, DecNMax - 8, DecNMax + DecNMax / 8, DecNMax};
+      codes_e = '{DciNMax, DciNMax - 8, DciNMax + DciNMax / 8, DciNMax};
     end
     for (int i = 0; i < 4 * run_length; i++) begin
       int pair = next_pair(i);
@@ -884,7 +884,7 @@ module gal_cons_tb;
       end else if (i < 9) begin
         e = 108 << (i - 4);
         if (a + DciCrcW > e) a = e - DciCrcW;
-      end else if (i < 12 && DecNMax < 512) begin
+      end else if (i < 12 && DciNMax < 512) begin
         // random codes seldom fall in every mode at a small N
         a = BuildModeA[i-9];
         e = BuildModeE[i-9];
@@ -1039,8 +1039,8 @@ module gal_cons_tb;
         code_a.delete();
         code_e.delete();
         for (int i = 0; i < 12; i++) begin
-          code_a.push_back((DecNMax < 512) ? DecNMax / 2 - DciCrcW : 40);
-          code_e.push_back((DecNMax < 512) ? BuildModeE[i%3] : DirectedE[0] << (i % 3));
+          code_a.push_back((DciNMax < 512) ? DciNMax / 2 - DciCrcW : 40);
+          code_e.push_back((DciNMax < 512) ? BuildModeE[i%3] : DirectedE[0] << (i % 3));
         end
         test_stream(code_a, code_e, 1'b1);
         $display("cons build back to back, benchmark and per-size codes: takes %0d to %0d %s",
@@ -1054,14 +1054,14 @@ module gal_cons_tb;
           full_size_codes(code_a, code_e);
           test_stream(code_a, code_e, 1'b0);
           $display("cons build back to back, %0d codes of N=%0d: %s %0d to %0d, longest build %0d",
-                   code_a.size(), DecNMax, "takes cycles apart", take_interval_min,
+                   code_a.size(), DciNMax, "takes cycles apart", take_interval_min,
                    take_interval_max, stream_cycles_max);
         end else begin
-          $display("cons build back to back, every code of N=%0d: run at seed 1 only", DecNMax);
+          $display("cons build back to back, every code of N=%0d: run at seed 1 only", DciNMax);
         end
       end
       quiet_builds = 1'b0;
-      for (int n = int'(DecLogNMin); n <= int'(DecLogNMax); n++) begin
+      for (int n = int'(DecLogNMin); n <= int'(DciLogNMax); n++) begin
         for (int m = 0; m < 3; m++) begin
           if (size_builds[n][m] == 0) continue;
           $display("cons build cycles N=%0d mode %0d: %0d builds, longest %0d", 1 << n, m,
@@ -1178,7 +1178,7 @@ module gal_cons_tb;
 
     $display("cons skipped %0d encoder cases above N = %0d", enc_skipped, EncNMax);
     $display("cons skipped %0d code checks and %0d builds above N = %0d", params_skipped,
-             builds_skipped, DecNMax);
+             builds_skipped, DciNMax);
     for (int p = 0; p < PairCount; p++) begin
       checks++;
       if (pair_builds[p] == 0) fail($sformatf("no build into pair %0d", p));
