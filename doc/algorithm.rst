@@ -180,13 +180,15 @@ Root buffers
 ~~~~~~~~~~~~
 
 gal_rrec keeps two root buffers of 8 rows of 64 LLRs in flip-flops for each
-list engine, one in each of its buffer pairs. One is filled while the list
+list engine, one in each of its buffer pairs, and 16 rows in the build
+``basestation``, whose decoder N reaches 1,024. One is filled while the list
 engine's gal_tree decodes from the other. Each list engine has a read port
 of its own, which reads only its two buffers and returns two whole rows of
 one buffer one cycle after the read enable, in tree position order.
 
-For writing, a buffer is seen as 32 segments of 16 tree positions, and every
-position belongs to one of 16 write slots. Position 16g + (j XOR s(g)) is
+For writing, a buffer is seen as segments of 16 tree positions (32 of them,
+or 64 at a decoder N of 1,024), and every position belongs to one of 16 write
+slots. Position 16g + (j XOR s(g)) is
 slot j of segment g, where s is a 4-bit swizzle per segment. The swizzle is
 printed by ``rtl/rrec/gal_rrec_slot_gen.py``, which searches for one under
 which the 16 LLRs of an aligned beat land in 16 different slots for every
@@ -199,7 +201,8 @@ mode it is rotated by (N - E) mod 16, and the lanes that pass the beat
 boundary are carried into the next beat, with one flush beat after the last.
 The aligned beat covers y\ :sub:`16b` to y\ :sub:`16b+15`. A table indexed
 by the code length and b gives every slot its source lane and segment. At
-N = 512 the beat is one sub-block and fills one segment. Below N = 512 a
+N = 512 the beat is one sub-block and fills one segment, and at N = 1,024 it is
+half a sub-block and also fills one segment. Below N = 512 a
 sub-block has only N/32 positions, and the beat is spread over several
 segments and rows:
 
@@ -228,6 +231,10 @@ segments and rows:
      - 1 or 2
    * - 512
      - 16
+     - 1
+     - 1
+   * - 1,024
+     - 32
      - 1
      - 1
 
