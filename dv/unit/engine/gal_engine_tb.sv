@@ -743,7 +743,7 @@ module gal_engine_tb
     int decided_unused;
     int early_end;
     // a code or list size above the build is left out and counted
-    if (job.n_log2 > int'(DecLogNMax) || job.list_size > int'(ListMax)) begin
+    if (job.n_log2 > int'(DciLogNMax) || job.list_size > int'(ListMax)) begin
       cases_skipped++;
       return;
     end
@@ -1017,7 +1017,7 @@ module gal_engine_tb
       int   e;
       int   a;
       int   list_size;
-      n_log2 = DecLogNMin + int'($urandom_range(DecLogNMax - DecLogNMin));
+      n_log2 = DecLogNMin + int'($urandom_range(DciLogNMax - DecLogNMin));
       e = 1 << n_log2;
       if (!repetition_only) begin
         e = (e / 2) + int'($urandom_range(e));
@@ -1044,9 +1044,9 @@ module gal_engine_tb
     int interleave[164];
     for (int tries = 0; tries < 20000; tries++) begin
       a = 1 + int'($urandom_range(DciAMax - 1));
-      e = a + 24 + int'($urandom_range(2 * DecNMax - a - 24));
+      e = a + 24 + int'($urandom_range(2 * DciNMax - a - 24));
       if (gal_engine_tb_code(a, e, k, code_n, mode, interleave) != 0) continue;
-      if (code_n > int'(DecLogNMax)) continue;
+      if (code_n > int'(DciLogNMax)) continue;
       count = gal_model_schedule(a, e, ClassMaskBuild, records, 512);
       for (int i = 0; i < count; i++) begin
         if (records[3*i] == level && records[3*i+2] == node_class) return;
@@ -1077,10 +1077,10 @@ module gal_engine_tb
     repeat (5) @(posedge clk);
 
     // the benchmark and noise codes are N = 512 at L = 8, and the root codes are one node of 32
-    if (((test_name == "bench" || test_name == "noise") && (DecNMax < 512 || ListMax < 8))
+    if (((test_name == "bench" || test_name == "noise") && (DciNMax < 512 || ListMax < 8))
         || (test_name == "roots" && NodeMax < 32)) begin
       $display("ENGINE %s: left out, as this build holds N = %0d, L = %0d and node size %0d",
-               test_name, DecNMax, ListMax, NodeMax);
+               test_name, DciNMax, ListMax, NodeMax);
       $display("TEST engine_%s SKIP", test_name);
       $finish;
     end
@@ -1108,7 +1108,7 @@ module gal_engine_tb
             int n_log2;
             int e;
             int a;
-            n_log2 = DecLogNMin + int'($urandom_range(DecLogNMax - DecLogNMin));
+            n_log2 = DecLogNMin + int'($urandom_range(DciLogNMax - DecLogNMin));
             e = (1 << (n_log2 - 1)) + int'($urandom_range(1 << n_log2));
             a = pick_a(n_log2, e);
             if (a > 0) start_job(make_job(a, e, 1 << list_log2, LLR_NOISY));
@@ -1154,10 +1154,10 @@ module gal_engine_tb
       end
       "abort": begin
         for (int c = 0; c < 12; c++) begin
-          job = make_job(40, DecNMax, ListMax, LLR_NOISY);
+          job = make_job(40, DciNMax, ListMax, LLR_NOISY);
           job.abort_delay = int'($urandom_range(350));
           start_job(job);
-          start_job(make_job(30, DecNMax / 2, 1 << $urandom_range(ListSizes - 1), LLR_NOISY));
+          start_job(make_job(30, DciNMax / 2, 1 << $urandom_range(ListSizes - 1), LLR_NOISY));
         end
         drain();
       end
@@ -1166,7 +1166,7 @@ module gal_engine_tb
         // waiting at the start handshake
         for (int c = 0; c < 16; c++) begin
           int wait_ops;
-          job = make_job(40, DecNMax, ListMax, LLR_NOISY);
+          job = make_job(40, DciNMax, ListMax, LLR_NOISY);
           job.abort_delay = 0;
           job.abort_pulse = 1;
           start_job(job);
@@ -1181,7 +1181,7 @@ module gal_engine_tb
           srch_eng_abort <= 1'b1;
           @(posedge clk);
           srch_eng_abort <= 1'b0;
-          start_job(make_job(30, DecNMax / 2, 1 << $urandom_range(ListSizes - 1), LLR_NOISY));
+          start_job(make_job(30, DciNMax / 2, 1 << $urandom_range(ListSizes - 1), LLR_NOISY));
           drain();
         end
         $display("ENGINE abort_fg: %0d of 16 aborts found two f/g operations in flight",
@@ -1191,7 +1191,7 @@ module gal_engine_tb
       "reset": begin
         // reset in mid-decode, then decodes from a clean start
         for (int c = 0; c < 4; c++) begin
-          job = make_job(40, DecNMax, ListMax, LLR_NOISY);
+          job = make_job(40, DciNMax, ListMax, LLR_NOISY);
           start_job(job);
           repeat (20 + $urandom_range(600)) @(posedge clk);
           rst_n <= 1'b0;
@@ -1217,19 +1217,19 @@ module gal_engine_tb
           int e;
           int a;
           int list_size;
-          if (DecNMax >= 512) begin
+          if (DciNMax >= 512) begin
             a = 40;
             e = (c % 3 == 0) ? 432 : (c % 3 == 1) ? 864 : 1728;
           end else begin
             // the build's largest N at E of 27/32, 1 and 9/8 of it
-            e = int'(DecNMax) * ((c % 3 == 0) ? 27 : (c % 3 == 1) ? 32 : 36) / 32;
-            a = pick_a(DecLogNMax, e);
+            e = int'(DciNMax) * ((c % 3 == 0) ? 27 : (c % 3 == 1) ? 32 : 36) / 32;
+            a = pick_a(DciLogNMax, e);
           end
           list_size = (c % 5 == 4 && ListSizes > 1) ? 1 << $urandom_range(ListSizes - 2) : ListMax;
           job = make_job(a, e, list_size, (c % 4 == 3) ? LLR_NOISY : LLR_NOISE);
           if (c % 3 == 2) begin
             job.threshold = int'($urandom_range(1, 16'hffff));
-          end else if (DecNMax >= 512) begin
+          end else if (DciNMax >= 512) begin
             job.threshold = AbandonDefault;
           end else begin
             // below N = 512 the default ends almost no noise decode before its flags, so the
@@ -1244,10 +1244,10 @@ module gal_engine_tb
           int a;
           // below N = 512 a draw without a code is drawn again, to run no fewer decodes
           do begin
-            n_log2 = DecLogNMin + int'($urandom_range(DecLogNMax - DecLogNMin));
+            n_log2 = DecLogNMin + int'($urandom_range(DciLogNMax - DecLogNMin));
             e = (1 << n_log2) / 2 + int'($urandom_range(1 << n_log2));
             a = pick_a(n_log2, e);
-          end while (a < 0 && DecNMax < 512);
+          end while (a < 0 && DciNMax < 512);
           if (a < 0) continue;
           job = make_job(a, e, 1 << $urandom_range(ListSizes - 1),
                          (c % 2 == 0) ? LLR_NOISE : LLR_NOISY);
@@ -1337,7 +1337,7 @@ module gal_engine_tb
                                    aborts_late);
     print_class_steps();
     $display("ENGINE %s: skipped %0d cases above N = %0d or L = %0d", test_name, cases_skipped,
-             DecNMax, ListMax);
+             DciNMax, ListMax);
     if (cases_run == 0) fail("no case ran");
     if (errors == 0) $display("TEST engine_%s PASS (%0d decodes)", test_name, cases_run);
     else $display("TEST engine_%s FAIL (%0d errors)", test_name, errors);
