@@ -33,7 +33,7 @@
   function automatic void reg_table(ref reg_info_t regs[$]);
     regs.delete();
     regs.push_back('{OffsetId, IdValue, 32'h0, RegRo});
-    regs.push_back('{OffsetBuild, {12'h0, 4'(EngineCount), 16'h48A9}, 32'h0, RegRo});
+    regs.push_back('{OffsetBuild, {12'h0, 4'(EngineCount), 12'h48A, 4'(DecLogNMax)}, 32'h0, RegRo});
     regs.push_back('{OffsetCtrl, 32'h0, 32'h1, RegRw});
     regs.push_back('{OffsetIrqEnable, 32'h0, 32'h3, RegRw});
     regs.push_back('{OffsetCoalCount, 32'h1, 32'hFFFF, RegRw});

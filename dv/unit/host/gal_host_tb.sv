@@ -631,7 +631,7 @@ module gal_host_tb;
   task automatic test_registers();
     test_begin("registers");
     rd_expect(RegId, RegIdValue);
-    rd_expect(RegBuild, {12'h0, 4'(EngineCount), 16'h48A9});
+    rd_expect(RegBuild, {12'h0, 4'(EngineCount), 12'h48A, 4'(DecLogNMax)});
     rd_expect(RegCtrl, 0);
     rd_expect(RegStatus, 32'h8);
     rd_expect(RegCoalCount, 1);
