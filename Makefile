@@ -107,6 +107,7 @@ BUILD_TESTS_list1-n128 := test-engine
 BUILD_TESTS_list1-n64 := test-crc
 BUILD_TESTS_n128 := test-rrec
 BUILD_TESTS_enc-n128 := test-cons test-enc
+BUILD_TESTS_basestation := test-rrec test-cons test-crc test-engine test-host test-enc
 
 test-builds:
 	@status=0; \

@@ -789,11 +789,21 @@ runs the same decodes as before.
        and rate tests (SKIP), because two segments take N = 512 at least and
        every code of an encoder N of 128 has E of at most 144, and it leaves
        out and counts the write aborts, whose jobs write too few beats
+   * - ``basestation``
+     - ``test-rrec``, ``test-cons``, ``test-crc``, ``test-engine``,
+       ``test-host``, ``test-enc``
+     - nothing. Downlink codes keep N up to 512 at this build, so the
+       engine, gal_cons and gal_crc tests decode and build no code above
+       N = 512, and test-rrec fills codes up to N = 1,024
 
-Every row below is of one ``make test-builds JOBS=2`` on this tree, except
+Every row below is of one ``make test-builds JOBS=2``, except
 ``test-crc`` at ``list1-n128``, which ``make test-builds`` does not run and
 which was run on its own as ``make test-crc LAYOUT_BUILD=list1-n128
-BUILD=build/builds/list1-n128``.
+BUILD=build/builds/list1-n128``, and the rows of ``basestation``, each run
+on its own as ``make <target> LAYOUT_BUILD=basestation
+BUILD=build/builds/basestation``. The rows of the other builds were not run
+again after gal_rrec's slot routing was split into one block per slot and
+the package gained its build checks.
 
 .. list-table::
    :header-rows: 1
@@ -837,6 +847,30 @@ BUILD=build/builds/list1-n128``.
      - 21 pass, 9 SKIP (the two-segment, event-queue and rate tests in each
        of the three runs)
      - 130 of the 146 encoder cases and all 9 write aborts
+   * - ``test-rrec``
+     - ``basestation``
+     - 3 of 3 pass
+     - nothing
+   * - ``test-cons``
+     - ``basestation``
+     - 12 of 12 pass, with the longest build of N = 512 at 33 cycles
+     - nothing
+   * - ``test-crc``
+     - ``basestation``
+     - 24 of 24 pass
+     - nothing
+   * - ``test-engine``
+     - ``basestation``
+     - 28 of 28 pass, with the benchmark decode at 367 cycles
+     - nothing
+   * - ``test-host``
+     - ``basestation``
+     - 15 of 15 pass
+     - nothing
+   * - ``test-enc``
+     - ``basestation``
+     - 30 of 30 pass
+     - nothing
 
 The engine's abandon test ends these decodes:
 

@@ -433,5 +433,14 @@ and `dv/formal/known_failures.txt`.
   widths from `gal_pkg` but are written for two pairs per list engine. The
   case generator of the gal_crc unit test puts each decode into buffer
   `tag & 1`. These hold only while `PairsPerEngine` is 2.
+- At the build `basestation` (decoder N up to 1,024) the design elaborates,
+  lints and passes the unit tests of gal_rrec, gal_cons, gal_crc, the list
+  engine, gal_host and gal_enc, but no test decodes a code above N = 512 or
+  builds a schedule of more than 512 records. Downlink codes stop at
+  N = 512, and the C model's decoder holds N up to 512, so gal_tree's tenth
+  level, the upper root rows and the upper schedule records are exercised
+  only by gal_rrec's fills of N = 1,024. The RTL holds no uplink decoding
+  logic at any build, and the BUILD register gives the build's decoder N
+  but has no field for uplink decoding.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
