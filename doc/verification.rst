@@ -805,6 +805,15 @@ BUILD=build/builds/basestation``. The rows of the other builds were not run
 again after gal_rrec's slot routing was split into one block per slot and
 the package gained its build checks.
 
+Ten top-level tests were run at ``basestation`` (``make tb-ready
+LAYOUT_BUILD=basestation BUILD=build/builds/basestation``, then each test on
+seed 1). decode_latency, decode_clean, decode_awgn, search_bench,
+search_random, search_schedule_reuse, encode_latency, encode_two_seg and
+reg_access pass, and front_end_time fails on the same hypotheses as at the
+shipped build. Every figure that these tests print is the same as at the
+shipped build, among them 369 cycles from LLRs resident to the verdict in
+decode_latency and 6,307 and 6,591 cycles in search_bench.
+
 .. list-table::
    :header-rows: 1
 
