@@ -880,6 +880,10 @@ decode_latency and 6,307 and 6,591 cycles in search_bench.
      - ``basestation``
      - 30 of 30 pass
      - nothing
+   * - ``test-srch``
+     - ``basestation``
+     - 240 of 240 pass (run on its own, not part of ``make test-builds``)
+     - nothing
 
 The engine's abandon test ends these decodes:
 
