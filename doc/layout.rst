@@ -204,8 +204,9 @@ survivor's parent from the same field at every list size.
 
 ``engine1`` is the whole design with one list engine, as in release 1.0.
 ``basestation`` is a product build, the whole design with decoder N up to
-1,024 and uplink decoding present, and the logic of uplink decoding sits in
-generate blocks that ``UciDecode`` turns off in every other build.
+1,024 for uplink decoding. It is the only build with ``UciDecode`` at 1, and
+uplink decoding logic is placed only in generate blocks conditioned on that
+constant, so that the other builds keep their cells.
 ``top-small`` is the build of the whole design for its gate-level test
 (Synthesis chapter, section Whole design at top-small). No unit is laid out
 at it, and ``make test-builds`` runs no unit test at it.
