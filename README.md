@@ -455,6 +455,7 @@ and `dv/formal/known_failures.txt`.
   level, the upper root rows and the upper schedule records are exercised
   only by gal_rrec's fills of N = 1,024. The RTL holds no uplink decoding
   logic at any build, and the BUILD register gives the build's decoder N
-  but has no field for uplink decoding.
+  but does not yet set UCI_DEC (bit 20), which the Interface chapter gives
+  for that build.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
