@@ -14,14 +14,17 @@
 
 typedef struct {
   double pm;
-  double alpha[GAL_N_MAX];
-  uint8_t beta[GAL_LOG_N_MAX + 1][GAL_N_MAX];
-  uint8_t u[GAL_N_MAX];
+  uint32_t pc_register;
+  double alpha[GAL_TREE_N_MAX];
+  uint8_t beta[GAL_TREE_LOG_N_MAX + 1][GAL_TREE_N_MAX];
+  uint8_t u[GAL_TREE_N_MAX];
 } float_path_t;
 
 typedef struct {
   int n_log2;
   int list_size;
+  const uint8_t *frozen;
+  const uint8_t *parity;
   const double *root;
   float_path_t *paths[GAL_LIST_MAX];
   float_path_t *spare[GAL_LIST_MAX];
@@ -69,9 +72,17 @@ static void float_descend(float_decoder_t *dec, float_path_t *path, int leaf) {
   }
 }
 
+/* parity-check register after a leaf, TS 38.212 section 5.3.1.2 */
+static uint32_t float_rotate(uint32_t reg) {
+  return (reg >> 1) | ((reg & 1u) << 4);
+}
+
 static void float_finish(float_decoder_t *dec, float_path_t *path, int leaf,
                          int bit) {
   int l = 0, base = leaf, k;
+  path->pc_register = float_rotate(path->pc_register);
+  if (!dec->frozen[leaf] && !(dec->parity && dec->parity[leaf]))
+    path->pc_register ^= (uint32_t)bit;
   path->u[leaf] = (uint8_t)bit;
   path->beta[0][leaf] = (uint8_t)bit;
   while (l < dec->n_log2 && ((base >> l) & 1)) {
@@ -111,13 +122,81 @@ static int float_crc_check(const gal_code_t *code, const uint8_t *u,
   return 1;
 }
 
+/* list decoding of the whole tree; leaves the paths in dec */
+static int float_run(float_decoder_t *dec, float_path_t *storage, int n) {
+  int i, leaf, s;
+
+  for (s = 0; s < GAL_LIST_MAX; s++) {
+    dec->paths[s] = &storage[s];
+    dec->spare[s] = &storage[GAL_LIST_MAX + s];
+  }
+  dec->count = 1;
+
+  for (leaf = 0; leaf < n; leaf++) {
+    for (s = 0; s < dec->count; s++) float_descend(dec, dec->paths[s], leaf);
+    if (dec->frozen[leaf] || (dec->parity && dec->parity[leaf])) {
+      for (s = 0; s < dec->count; s++) {
+        float_path_t *path = dec->paths[s];
+        int bit = dec->frozen[leaf]
+                      ? 0
+                      : (int)(float_rotate(path->pc_register) & 1u);
+        path->pm += metric_term(path->alpha[1], bit);
+        float_finish(dec, path, leaf, bit);
+      }
+    } else {
+      float_cand_t cands[2 * GAL_LIST_MAX];
+      float_path_t *next[GAL_LIST_MAX];
+      int count = 0, keep;
+      for (s = 0; s < dec->count; s++) {
+        int bit;
+        for (bit = 0; bit < 2; bit++) {
+          cands[count].pm =
+              dec->paths[s]->pm + metric_term(dec->paths[s]->alpha[1], bit);
+          cands[count].path = s;
+          cands[count].bit = bit;
+          count++;
+        }
+      }
+      qsort(cands, (size_t)count, sizeof(float_cand_t), float_cand_less);
+      keep = count < dec->list_size ? count : dec->list_size;
+      for (i = 0; i < keep; i++) {
+        float_path_t *target = dec->spare[i];
+        memcpy(target, dec->paths[cands[i].path], sizeof(float_path_t));
+        target->pm = cands[i].pm;
+        float_finish(dec, target, leaf, cands[i].bit);
+        next[i] = target;
+      }
+      for (i = 0; i < keep; i++) {
+        dec->spare[i] = dec->paths[i];
+        dec->paths[i] = next[i];
+      }
+      dec->count = keep;
+    }
+  }
+  return dec->count;
+}
+
+/* path numbers by ascending metric */
+static void float_order(const float_decoder_t *dec, int *order) {
+  int s;
+  for (s = 0; s < dec->count; s++) order[s] = s;
+  for (s = 1; s < dec->count; s++) {
+    int key = order[s], j = s - 1;
+    while (j >= 0 && dec->paths[order[j]]->pm > dec->paths[key]->pm) {
+      order[j + 1] = order[j];
+      j--;
+    }
+    order[j + 1] = key;
+  }
+}
+
 int gal_float_decode(const gal_code_t *code, const double *channel_llr,
                      int list_size, int rnti_count, const uint32_t *rnti,
                      int *rnti_index, uint8_t *payload) {
   double y[GAL_N_MAX], root[GAL_N_MAX];
   float_decoder_t dec;
   float_path_t *storage;
-  int n = code->n, e = code->e, i, m, leaf, s, r;
+  int n = code->n, e = code->e, i, m, s, r;
   int order[GAL_LIST_MAX];
 
   for (m = 0; m < n; m++) y[m] = 0.0;
@@ -135,62 +214,13 @@ int gal_float_decode(const gal_code_t *code, const double *channel_llr,
   if (!storage) return -1;
   dec.n_log2 = code->n_log2;
   dec.list_size = list_size;
+  dec.frozen = code->frozen;
+  dec.parity = NULL;
   dec.root = root;
-  for (s = 0; s < GAL_LIST_MAX; s++) {
-    dec.paths[s] = &storage[s];
-    dec.spare[s] = &storage[GAL_LIST_MAX + s];
-  }
-  dec.count = 1;
-
-  for (leaf = 0; leaf < n; leaf++) {
-    for (s = 0; s < dec.count; s++) float_descend(&dec, dec.paths[s], leaf);
-    if (code->frozen[leaf]) {
-      for (s = 0; s < dec.count; s++) {
-        float_path_t *path = dec.paths[s];
-        path->pm += metric_term(path->alpha[1], 0);
-        float_finish(&dec, path, leaf, 0);
-      }
-    } else {
-      float_cand_t cands[2 * GAL_LIST_MAX];
-      float_path_t *next[GAL_LIST_MAX];
-      int count = 0, keep;
-      for (s = 0; s < dec.count; s++) {
-        int bit;
-        for (bit = 0; bit < 2; bit++) {
-          cands[count].pm =
-              dec.paths[s]->pm + metric_term(dec.paths[s]->alpha[1], bit);
-          cands[count].path = s;
-          cands[count].bit = bit;
-          count++;
-        }
-      }
-      qsort(cands, (size_t)count, sizeof(float_cand_t), float_cand_less);
-      keep = count < list_size ? count : list_size;
-      for (i = 0; i < keep; i++) {
-        float_path_t *target = dec.spare[i];
-        memcpy(target, dec.paths[cands[i].path], sizeof(float_path_t));
-        target->pm = cands[i].pm;
-        float_finish(&dec, target, leaf, cands[i].bit);
-        next[i] = target;
-      }
-      for (i = 0; i < keep; i++) {
-        dec.spare[i] = dec.paths[i];
-        dec.paths[i] = next[i];
-      }
-      dec.count = keep;
-    }
-  }
+  float_run(&dec, storage, n);
 
   /* CRC-aided choice: the best path that passes for some RNTI */
-  for (s = 0; s < dec.count; s++) order[s] = s;
-  for (s = 1; s < dec.count; s++) {
-    int key = order[s], j = s - 1;
-    while (j >= 0 && dec.paths[order[j]]->pm > dec.paths[key]->pm) {
-      order[j + 1] = order[j];
-      j--;
-    }
-    order[j + 1] = key;
-  }
+  float_order(&dec, order);
   *rnti_index = -1;
   for (s = 0; s < dec.count && *rnti_index < 0; s++)
     for (r = 0; r < rnti_count; r++)
@@ -200,4 +230,57 @@ int gal_float_decode(const gal_code_t *code, const double *channel_llr,
       }
   free(storage);
   return *rnti_index >= 0;
+}
+
+/* the uplink segment of one code: deinterleave, recover, decode, CRC at the end */
+int gal_float_uci_decode(const gal_uci_code_t *code, const double *received,
+                         int list_size, uint8_t *bits) {
+  double channel[GAL_E_MAX], y[GAL_TREE_N_MAX], root[GAL_TREE_N_MAX];
+  int16_t order_e[GAL_E_MAX];
+  int order[GAL_LIST_MAX];
+  float_decoder_t dec;
+  float_path_t *storage;
+  int n = code->n, e = code->e, i, m, s, found = 0;
+
+  gal_uci_interleave_order(e, order_e);
+  for (i = 0; i < e; i++) channel[order_e[i]] = received[i];
+  for (m = 0; m < n; m++) y[m] = 0.0;
+  if (code->mode == GAL_RM_REPETITION) {
+    for (i = 0; i < e; i++) y[i % n] += channel[i];
+  } else if (code->mode == GAL_RM_PUNCTURING) {
+    for (i = 0; i < e; i++) y[i + n - e] = channel[i];
+  } else {
+    for (i = 0; i < e; i++) y[i] = channel[i];
+    for (m = e; m < n; m++) y[m] = FLOAT_SHORTENED;
+  }
+  for (m = 0; m < n; m++) root[code->subblock[m]] = y[m];
+
+  storage = (float_path_t *)calloc(2 * GAL_LIST_MAX, sizeof(float_path_t));
+  if (!storage) return -1;
+  dec.n_log2 = code->n_log2;
+  dec.list_size = list_size;
+  dec.frozen = code->frozen;
+  dec.parity = code->parity;
+  dec.root = root;
+  float_run(&dec, storage, n);
+
+  float_order(&dec, order);
+  for (s = 0; s < dec.count && !found; s++) {
+    const uint8_t *u = dec.paths[order[s]]->u;
+    uint8_t c[GAL_TREE_N_MAX];
+    uint32_t state = 0, check = 0, poly = code->crc_len == 6 ? 0x61u : 0xe21u;
+    for (i = 0; i < code->k; i++) c[i] = u[code->info_pos[i]];
+    for (i = 0; i < code->k; i++) {
+      uint32_t top = (state >> (code->crc_len - 1)) & 1u;
+      state = ((state << 1) | c[i]) & ((1u << code->crc_len) - 1);
+      if (top) state ^= poly & ((1u << code->crc_len) - 1);
+    }
+    check = state;
+    if (!check) {
+      memcpy(bits, c, (size_t)code->a);
+      found = 1;
+    }
+  }
+  free(storage);
+  return found;
 }

@@ -90,6 +90,8 @@ static const uint8_t gal_interleave_max[GAL_K_MAX] = {
     160, 161, 162, 163};
 
 #define GAL_CRC_POLY 0x1b2b117u
+#define GAL_CRC6_POLY 0x61u
+#define GAL_CRC11_POLY 0xe21u
 
 static int ceil_log2(int value) {
   int power = 0;
@@ -281,13 +283,13 @@ int gal_encode(const gal_code_t *code, const uint8_t *payload, uint32_t rnti,
 
 /* rate recovery */
 
-void gal_rate_recover(const gal_code_t *code, const int8_t *channel_llr,
-                      int16_t *root_llr) {
-  int16_t y[GAL_N_MAX];
-  int m, i, n = code->n, e = code->e;
+static void recover_root(int n, int e, int mode, const int16_t *subblock,
+                         const int8_t *channel_llr, int16_t *root_llr) {
+  int16_t y[GAL_TREE_N_MAX];
+  int m, i;
 
   for (m = 0; m < n; m++) y[m] = 0;
-  if (code->mode == GAL_RM_REPETITION) {
+  if (mode == GAL_RM_REPETITION) {
     for (i = 0; i < e; i++) {
       int value = channel_llr[i];
       if (i < n)
@@ -295,13 +297,19 @@ void gal_rate_recover(const gal_code_t *code, const int8_t *channel_llr,
       else
         y[i % n] = (int16_t)saturate_llr(y[i % n] + value);
     }
-  } else if (code->mode == GAL_RM_PUNCTURING) {
+  } else if (mode == GAL_RM_PUNCTURING) {
     for (i = 0; i < e; i++) y[i + n - e] = channel_llr[i];
   } else {
     for (i = 0; i < e; i++) y[i] = channel_llr[i];
     for (m = e; m < n; m++) y[m] = GAL_LLR_MAX;
   }
-  for (m = 0; m < n; m++) root_llr[code->subblock[m]] = y[m];
+  for (m = 0; m < n; m++) root_llr[subblock[m]] = y[m];
+}
+
+void gal_rate_recover(const gal_code_t *code, const int8_t *channel_llr,
+                      int16_t *root_llr) {
+  recover_root(code->n, code->e, code->mode, code->subblock, channel_llr,
+               root_llr);
 }
 
 /* node classes and schedule */
@@ -339,6 +347,7 @@ int gal_node_class_match(int node_class, int level, uint32_t info_mask) {
 
 typedef struct {
   const uint8_t *frozen;
+  const uint8_t *parity;
   uint32_t class_mask;
   gal_node_rec_t *records;
   int max;
@@ -347,17 +356,23 @@ typedef struct {
 
 static void schedule_visit(schedule_ctx_t *ctx, int level, int index) {
   int size = 1 << level, base = index << level, k, node_class;
-  int all_frozen = 1;
+  int all_frozen = 1, has_parity = 0;
   uint32_t info_mask = 0;
 
   for (k = 0; k < size; k++) {
     if (!ctx->frozen[base + k]) all_frozen = 0;
     if (k < 32 && !ctx->frozen[base + k]) info_mask |= 1u << k;
+    if (ctx->parity && ctx->parity[base + k]) has_parity = 1;
   }
 
+  /* a parity-check position is only ever a leaf of its own */
   node_class = -1;
-  if (level == 0) {
+  if (level == 0 && has_parity) {
+    node_class = GAL_NODE_PC;
+  } else if (level == 0) {
     node_class = all_frozen ? GAL_NODE_RATE0 : GAL_NODE_RATE1;
+  } else if (has_parity) {
+    node_class = -1;
   } else if (all_frozen) {
     if (ctx->class_mask & (1u << GAL_NODE_RATE0)) node_class = GAL_NODE_RATE0;
   } else if (size <= GAL_NODE_MAX) {
@@ -381,16 +396,23 @@ static void schedule_visit(schedule_ctx_t *ctx, int level, int index) {
   schedule_visit(ctx, level - 1, 2 * index + 1);
 }
 
-int gal_schedule_build(const uint8_t *frozen, int n_log2, uint32_t class_mask,
-                       gal_node_rec_t *records, int max) {
+int gal_schedule_build_pc(const uint8_t *frozen, const uint8_t *parity,
+                          int n_log2, uint32_t class_mask,
+                          gal_node_rec_t *records, int max) {
   schedule_ctx_t ctx;
   ctx.frozen = frozen;
+  ctx.parity = parity;
   ctx.class_mask = class_mask;
   ctx.records = records;
   ctx.max = max;
   ctx.count = 0;
   schedule_visit(&ctx, n_log2, 0);
   return ctx.count;
+}
+
+int gal_schedule_build(const uint8_t *frozen, int n_log2, uint32_t class_mask,
+                       gal_node_rec_t *records, int max) {
+  return gal_schedule_build_pc(frozen, NULL, n_log2, class_mask, records, max);
 }
 
 static int parity_lanes(int node_class) {
@@ -453,11 +475,13 @@ typedef struct {
   uint32_t x;
   uint32_t hard;
   int parity_q;
+  uint32_t pc_register; /* y0 to y4 in bits 0 to 4 */
+  int crc_miss;
   uint8_t order[GAL_NODE_MAX];
   uint8_t lane_min[4];
-  int16_t alpha[GAL_N_MAX];
-  uint8_t beta[GAL_LOG_N_MAX + 1][GAL_N_MAX];
-  uint8_t u[GAL_N_MAX];
+  int16_t alpha[GAL_TREE_N_MAX];
+  uint8_t beta[GAL_TREE_LOG_N_MAX + 1][GAL_TREE_N_MAX];
+  uint8_t u[GAL_TREE_N_MAX];
 } path_t;
 
 typedef struct {
@@ -473,15 +497,18 @@ typedef struct {
   int n;
   int list_size;
   const uint8_t *frozen;
+  const uint8_t *parity;
   const int16_t *root;
 
   int crc_on;
+  int uplink;
+  int crc_len;
   int a;
   const int16_t *info_rank;
   const int16_t *interleave;
   int rnti_count;
   uint32_t rnti[GAL_RNTI_MAX];
-  uint32_t column[GAL_A_MAX];
+  uint32_t column[GAL_TREE_N_MAX];
 
   uint32_t abandon_threshold;
 
@@ -657,6 +684,10 @@ static uint32_t pair_flip(const path_t *path, int lanes, int size,
   return x ^ (1u << p) ^ (1u << m);
 }
 
+static uint32_t pc_rotate(uint32_t reg) {
+  return (reg >> 1) | ((reg & 1u) << 4);
+}
+
 /* candidates of one path in one step; returns their count */
 static int node_candidates(const path_t *path, int node_class, int level,
                            const int16_t *y, int step, int list_size,
@@ -664,6 +695,13 @@ static int node_candidates(const path_t *path, int node_class, int level,
   int size = 1 << level, count = 0, k;
   int lanes = parity_lanes(node_class);
   int info[8], info_count, period;
+
+  if (node_class == GAL_NODE_PC) {
+    int bit = (int)(pc_rotate(path->pc_register) & 1);
+    x[0] = (uint32_t)bit;
+    increment[0] = bit != (y[0] < 0) ? llr_abs(y[0]) : 0;
+    return 1;
+  }
 
   if (node_class == GAL_NODE_RATE0) {
     int sum = 0;
@@ -834,6 +872,11 @@ static void crc_apply(decoder_t *dec, path_t *path, int position) {
   i = dec->interleave[rank];
   if (i < dec->a) {
     if (bit) path->crc_state ^= dec->column[i];
+  } else if (dec->uplink) {
+    int m = i - dec->a;
+    if (bit != (int)((path->crc_state >> (dec->crc_len - 1 - m)) & 1))
+      path->crc_miss = 1;
+    if (m == dec->crc_len - 1 && path->crc_miss) path->flag = 1;
   } else {
     int m = i - dec->a;
     if (m < 8) {
@@ -877,6 +920,14 @@ static void node_finish(decoder_t *dec, path_t *path, int level, int index) {
     l++;
   }
 
+  if (dec->parity)
+    for (k = 0; k < size; k++) {
+      int position = (index << level) + k;
+      path->pc_register = pc_rotate(path->pc_register);
+      if (!dec->frozen[position] && !dec->parity[position])
+        path->pc_register ^= path->u[position];
+    }
+
   if (dec->crc_on)
     for (k = 0; k < size; k++) crc_apply(dec, path, (index << level) + k);
 }
@@ -902,6 +953,7 @@ static uint32_t node_reliability(int node_class, int level, const int16_t *y) {
   for (k = 0; k < size; k++) sum += (uint32_t)llr_abs(y[k]);
   switch (node_class) {
     case GAL_NODE_RATE0:
+    case GAL_NODE_PC:
       return sum;
     case GAL_NODE_RATE1:
       frozen = 0;
@@ -1147,16 +1199,21 @@ int gal_decode(const gal_job_t *job, const int8_t *channel_llr,
   return result->status;
 }
 
-int gal_decode_core(int n_log2, const uint8_t *frozen, const int16_t *root_llr,
-                    int list_size, uint32_t class_mask, uint8_t *u_out,
-                    uint8_t *x_out) {
-  gal_node_rec_t records[GAL_N_MAX];
+int gal_decode_core_pc(int n_log2, const uint8_t *frozen,
+                       const uint8_t *parity, const int16_t *root_llr,
+                       int list_size, uint32_t class_mask, uint8_t *u_out,
+                       uint8_t *x_out) {
+  gal_node_rec_t records[GAL_TREE_N_MAX];
   decoder_t *dec;
   int count, nodes, decided, s, winner = -1, metric, n = 1 << n_log2;
 
-  if (!valid_list_size(list_size)) return -1;
-  count = gal_schedule_build(frozen, n_log2, class_mask, records, GAL_N_MAX);
+  if (!valid_list_size(list_size) || n_log2 < 1 ||
+      n_log2 > GAL_TREE_LOG_N_MAX)
+    return -1;
+  count = gal_schedule_build_pc(frozen, parity, n_log2, class_mask, records,
+                                GAL_TREE_N_MAX);
   dec = decoder_new(n_log2, frozen, root_llr, list_size);
+  dec->parity = parity;
   decoder_run(dec, records, count, &nodes, &decided);
   for (s = 0; s < GAL_LIST_MAX; s++)
     if (dec->slot_valid[s] &&
@@ -1167,6 +1224,13 @@ int gal_decode_core(int n_log2, const uint8_t *frozen, const int16_t *root_llr,
   if (x_out) memcpy(x_out, slot_path(dec, winner)->beta[n_log2], (size_t)n);
   free(dec);
   return metric;
+}
+
+int gal_decode_core(int n_log2, const uint8_t *frozen, const int16_t *root_llr,
+                    int list_size, uint32_t class_mask, uint8_t *u_out,
+                    uint8_t *x_out) {
+  return gal_decode_core_pc(n_log2, frozen, NULL, root_llr, list_size,
+                            class_mask, u_out, x_out);
 }
 
 int gal_node_decode_single(int node_class, int level, const int16_t *llr,
@@ -1217,4 +1281,326 @@ int gal_model_frozen(int a, int e, unsigned char *frozen) {
   if (gal_code_build(a, e, &code) != 0) return -1;
   for (i = 0; i < code.n; i++) frozen[i] = code.frozen[i];
   return code.n;
+}
+
+/* uplink control information */
+
+static uint32_t uci_crc_column(int power, int crc_len) {
+  uint32_t poly = crc_len == 6 ? GAL_CRC6_POLY : GAL_CRC11_POLY;
+  uint32_t remainder = 1;
+  int i;
+  for (i = 0; i < power; i++) {
+    remainder <<= 1;
+    if (remainder & (1u << crc_len)) remainder ^= poly;
+  }
+  return remainder;
+}
+
+static int popcount(int value) {
+  int count = 0;
+  while (value) {
+    count += value & 1;
+    value >>= 1;
+  }
+  return count;
+}
+
+int gal_uci_code_build(int a, int crc_len, int pc_count, int e,
+                       gal_uci_code_t *code) {
+  uint8_t prefrozen[GAL_TREE_N_MAX];
+  int16_t chosen[GAL_TREE_N_MAX]; /* most reliable first */
+  int k = a + crc_len, total = k + pc_count;
+  int c, n1, n2, n_log2, n, mode, m, i, count, limit;
+
+  memset(code, 0, sizeof(*code));
+  if (a < 1 || e < total || e > GAL_E_MAX) return -1;
+  c = ceil_log2(e);
+  if (8 * e <= 9 * (1 << (c - 1)) && 16 * k < 9 * e)
+    n1 = c - 1;
+  else
+    n1 = c;
+  n2 = ceil_log2(8 * k);
+  n_log2 = n1 < n2 ? n1 : n2;
+  if (n_log2 > GAL_TREE_LOG_N_MAX) n_log2 = GAL_TREE_LOG_N_MAX;
+  if (n_log2 < GAL_LOG_N_MIN) n_log2 = GAL_LOG_N_MIN;
+  n = 1 << n_log2;
+  if (e >= n)
+    mode = GAL_RM_REPETITION;
+  else if (16 * k <= 7 * e)
+    mode = GAL_RM_PUNCTURING;
+  else
+    mode = GAL_RM_SHORTENING;
+
+  code->a = a;
+  code->crc_len = crc_len;
+  code->k = k;
+  code->pc_count = pc_count;
+  code->pc_wm = pc_count && e - k + 3 > 192;
+  code->e = e;
+  code->n_log2 = n_log2;
+  code->n = n;
+  code->mode = mode;
+
+  for (m = 0; m < n; m++) {
+    int block = (32 * m) / n;
+    code->subblock[m] =
+        (int16_t)(gal_subblock_pattern[block] * (n / 32) + m % (n / 32));
+  }
+
+  memset(prefrozen, 0, sizeof(prefrozen));
+  if (mode == GAL_RM_PUNCTURING) {
+    for (m = 0; m < n - e; m++) prefrozen[code->subblock[m]] = 1;
+    if (4 * e >= 3 * n)
+      limit = (3 * n - 2 * e + 3) / 4;
+    else
+      limit = (9 * n - 4 * e + 15) / 16;
+    for (i = 0; i < limit && i < n; i++) prefrozen[i] = 1;
+  } else if (mode == GAL_RM_SHORTENING) {
+    for (m = e; m < n; m++) prefrozen[code->subblock[m]] = 1;
+  }
+
+  /* information set, data and parity-check positions */
+  count = 0;
+  for (i = 1023; i >= 0 && count < total; i--) {
+    int index = gal_reliability[i];
+    if (index >= n || prefrozen[index]) continue;
+    chosen[count++] = (int16_t)index;
+  }
+  if (count < total) return -1;
+  for (i = 0; i < n; i++) code->frozen[i] = 1;
+  for (i = 0; i < total; i++) code->frozen[chosen[i]] = 0;
+  for (i = k + code->pc_wm; i < total; i++) code->parity[chosen[i]] = 1;
+  if (code->pc_wm) {
+    int best = -1;
+    for (i = 0; i < k; i++)
+      if (best < 0 || popcount(chosen[i]) < popcount(chosen[best])) best = i;
+    code->parity[chosen[best]] = 1;
+  }
+
+  count = 0;
+  for (i = 0; i < n; i++) {
+    code->info_rank[i] = -1;
+    if (!code->frozen[i] && !code->parity[i]) {
+      code->info_pos[count] = (int16_t)i;
+      code->info_rank[i] = (int16_t)count;
+      count++;
+    }
+  }
+  for (i = 0; i < k; i++) code->identity[i] = (int16_t)i;
+  return count == k ? 0 : -1;
+}
+
+int gal_uci_plan(int a, int e_uci, gal_uci_plan_t *plan) {
+  int crc_len, pc_count, segment_bits;
+
+  memset(plan, 0, sizeof(*plan));
+  if (a < GAL_UCI_A_MIN || a > GAL_UCI_A_MAX || e_uci < 1) return -1;
+  plan->a = a;
+  plan->e_uci = e_uci;
+  plan->segments = a >= 1013 || (a >= 360 && e_uci >= 1088) ? 2 : 1;
+  plan->filler = plan->segments == 2 && (a & 1);
+  plan->e = e_uci / plan->segments;
+  segment_bits = (a + plan->segments - 1) / plan->segments;
+  crc_len = a <= 19 ? 6 : 11;
+  pc_count = a <= 19 ? GAL_UCI_PC_MAX : 0;
+  if (plan->e > GAL_E_MAX || segment_bits + crc_len + pc_count > plan->e)
+    return -1;
+  return gal_uci_code_build(segment_bits, crc_len, pc_count, plan->e,
+                            &plan->code);
+}
+
+/* triangle of TS 38.212 section 5.4.1.3 read column by column */
+int gal_uci_interleave_order(int e, int16_t *order) {
+  int side = 0, row, column, j = 0;
+  while (side * (side + 1) / 2 < e) side++;
+  for (column = 0; column < side; column++)
+    for (row = 0; row < side - column; row++) {
+      int index = row * side - row * (row - 1) / 2 + column;
+      if (index < e) order[j++] = (int16_t)index;
+    }
+  return side;
+}
+
+int gal_uci_segment_encode(const gal_uci_code_t *code, const uint8_t *bits,
+                           uint8_t *coded) {
+  uint8_t c[GAL_TREE_N_MAX], x[GAL_TREE_N_MAX], selected[GAL_E_MAX];
+  int16_t order[GAL_E_MAX];
+  uint32_t state = 0, reg = 0;
+  int i, n = code->n, k = 0;
+
+  for (i = 0; i < code->a; i++) {
+    c[i] = bits[i] & 1;
+    if (c[i]) state ^= uci_crc_column(code->k - 1 - i, code->crc_len);
+  }
+  for (i = 0; i < code->crc_len; i++)
+    c[code->a + i] = (state >> (code->crc_len - 1 - i)) & 1;
+
+  for (i = 0; i < n; i++) {
+    reg = pc_rotate(reg);
+    if (code->parity[i]) {
+      x[i] = reg & 1;
+    } else if (!code->frozen[i]) {
+      x[i] = c[k++];
+      reg ^= x[i];
+    } else {
+      x[i] = 0;
+    }
+  }
+  transform_bits(x, n);
+
+  for (i = 0; i < code->e; i++) {
+    int m;
+    if (code->mode == GAL_RM_REPETITION)
+      m = i % n;
+    else if (code->mode == GAL_RM_PUNCTURING)
+      m = i + n - code->e;
+    else
+      m = i;
+    selected[i] = x[code->subblock[m]];
+  }
+  gal_uci_interleave_order(code->e, order);
+  for (i = 0; i < code->e; i++) coded[i] = selected[order[i]];
+  return 0;
+}
+
+int gal_uci_encode(const uint8_t *payload, int a, int e_uci, uint8_t *coded) {
+  gal_uci_plan_t plan;
+  uint8_t bits[GAL_TREE_N_MAX];
+  int r, i, start = 0;
+
+  if (gal_uci_plan(a, e_uci, &plan) != 0) return -1;
+  for (r = 0; r < plan.segments; r++) {
+    int head = r == 0 && plan.filler, count = plan.code.a - head;
+    for (i = 0; i < head; i++) bits[i] = 0;
+    for (i = 0; i < count; i++) bits[head + i] = payload[start + i] & 1;
+    start += count;
+    gal_uci_segment_encode(&plan.code, bits, coded + r * plan.e);
+  }
+  for (i = plan.segments * plan.e; i < e_uci; i++) coded[i] = 0;
+  return 0;
+}
+
+void gal_uci_rate_recover(const gal_uci_code_t *code, const int8_t *received,
+                          int16_t *root_llr) {
+  int8_t channel[GAL_E_MAX];
+  int16_t order[GAL_E_MAX];
+  int j;
+  gal_uci_interleave_order(code->e, order);
+  for (j = 0; j < code->e; j++) channel[order[j]] = received[j];
+  recover_root(code->n, code->e, code->mode, code->subblock, channel,
+               root_llr);
+}
+
+static int uci_segment_decode(const gal_uci_code_t *code,
+                              const gal_uci_job_t *job, const int8_t *received,
+                              FILE *trace, uint8_t *bits, int *abs_metric,
+                              int *early_end, int *list_steps, int *nodes) {
+  int16_t root[GAL_TREE_N_MAX];
+  gal_node_rec_t records[GAL_TREE_N_MAX];
+  decoder_t *dec;
+  int count, decided, s, i, winner = -1, end;
+
+  gal_uci_rate_recover(code, received, root);
+  count = gal_schedule_build_pc(code->frozen, code->parity, code->n_log2,
+                                job->class_mask, records, GAL_TREE_N_MAX);
+
+  dec = decoder_new(code->n_log2, code->frozen, root, job->list_size);
+  dec->parity = code->parity;
+  dec->crc_on = 1;
+  dec->uplink = 1;
+  dec->crc_len = code->crc_len;
+  dec->a = code->a;
+  dec->info_rank = code->info_rank;
+  dec->interleave = code->identity;
+  for (i = 0; i < code->a; i++)
+    dec->column[i] = uci_crc_column(code->k - 1 - i, code->crc_len);
+  dec->trace = trace;
+
+  if (trace)
+    fprintf(trace,
+            "begin uci a %d e %d n %d pc %d wm %d list %d class_mask 0x%03x "
+            "nodes %d\n",
+            code->a, code->e, code->n, code->pc_count, code->pc_wm,
+            job->list_size, job->class_mask, count);
+
+  end = decoder_run(dec, records, count, nodes, &decided);
+  *list_steps = dec->list_steps;
+  *early_end = end;
+  if (!end)
+    for (s = 0; s < GAL_LIST_MAX; s++) {
+      path_t *path;
+      if (!dec->slot_valid[s]) continue;
+      path = slot_path(dec, s);
+      if (path->flag) continue;
+      if (winner < 0 || path->pm < slot_path(dec, winner)->pm) winner = s;
+    }
+
+  *abs_metric = -1;
+  if (winner >= 0) {
+    path_t *path = slot_path(dec, winner);
+    for (i = 0; i < code->a; i++) bits[i] = path->u[code->info_pos[i]];
+    *abs_metric = path->pm + dec->acc;
+  }
+  if (trace) {
+    if (winner >= 0)
+      fprintf(trace, "end hit slot %d metric %d\n", winner, *abs_metric);
+    else
+      fprintf(trace, "end miss %s\n", end == 1 ? "flagged" : "no_path");
+  }
+  free(dec);
+  return winner >= 0;
+}
+
+int gal_uci_decode(const gal_uci_job_t *job, const int8_t *channel_llr,
+                   gal_uci_result_t *result) {
+  gal_uci_plan_t plan;
+  FILE *trace = job->trace;
+  int r, i, start = 0, opened = 0, passed = 1;
+
+  memset(result, 0, sizeof(*result));
+  result->status = -1;
+  if (!valid_list_size(job->list_size)) return -1;
+  if (gal_uci_plan(job->a, job->e_uci, &plan) != 0) return -1;
+  result->segments = plan.segments;
+
+  if (!trace) {
+    const char *name = getenv("GAL_MODEL_TRACE");
+    if (name && *name) {
+      trace = fopen(name, "a");
+      opened = trace != NULL;
+    }
+  }
+
+  for (r = 0; r < plan.segments; r++) {
+    uint8_t bits[GAL_TREE_N_MAX];
+    int head = r == 0 && plan.filler, steps = 0, nodes = 0;
+    int ok = uci_segment_decode(&plan.code, job, channel_llr + r * plan.e,
+                                trace, bits, &result->abs_metric[r],
+                                &result->early_end[r], &steps, &nodes);
+    result->segment_status[r] = ok;
+    result->list_steps += steps;
+    result->nodes += nodes;
+    if (ok)
+      for (i = head; i < plan.code.a; i++) result->payload[start + i - head] = bits[i];
+    start += plan.code.a - head;
+    passed &= ok;
+  }
+  if (!passed) memset(result->payload, 0, sizeof(result->payload));
+  result->status = passed;
+  if (opened) fclose(trace);
+  return result->status;
+}
+
+int gal_model_uci_code(int a, int e_uci, int *n_log2, int *mode,
+                       unsigned char *frozen, unsigned char *parity) {
+  gal_uci_plan_t plan;
+  int i;
+  if (gal_uci_plan(a, e_uci, &plan) != 0) return -1;
+  *n_log2 = plan.code.n_log2;
+  *mode = plan.code.mode;
+  for (i = 0; i < plan.code.n; i++) {
+    frozen[i] = plan.code.frozen[i];
+    parity[i] = plan.code.parity[i];
+  }
+  return plan.segments;
 }

@@ -31,6 +31,15 @@ extern "C" {
 #define GAL_ABANDON_FRAC_BITS 16
 #define GAL_ABANDON_DEFAULT 0x55005600u
 
+/* uplink decoding of the base-station build */
+#define GAL_TREE_LOG_N_MAX 10
+#define GAL_TREE_N_MAX (1 << GAL_TREE_LOG_N_MAX)
+#define GAL_UCI_A_MIN 12
+#define GAL_UCI_A_MAX 1706
+#define GAL_UCI_E_MAX (2 * GAL_E_MAX + 1)
+#define GAL_UCI_SEGMENTS_MAX 2
+#define GAL_UCI_PC_MAX 3
+
 enum gal_rm_mode {
   GAL_RM_REPETITION = 0,
   GAL_RM_PUNCTURING = 1,
@@ -47,7 +56,8 @@ enum gal_node_class {
   GAL_NODE_TYPE3 = 6,
   GAL_NODE_TYPE4 = 7,
   GAL_NODE_TYPE5 = 8,
-  GAL_NODE_CLASSES = 9
+  GAL_NODE_CLASSES = 9,
+  GAL_NODE_PC = 9 /* parity-check leaf, never matched by a pattern */
 };
 
 #define GAL_CLASS_MASK_BUILD 0x1ffu
@@ -101,6 +111,54 @@ typedef struct {
   uint8_t u[GAL_N_MAX]; /* the winner's u vector */
 } gal_result_t;
 
+/* one segment's uplink code, TS 38.212 sections 5.3.1, 5.4.1 and 6.3.1 */
+typedef struct {
+  int a;        /* segment bits, the filler bit included */
+  int crc_len;  /* 6 or 11 */
+  int k;        /* a + crc_len */
+  int pc_count;
+  int pc_wm;
+  int e;
+  int n_log2;
+  int n;
+  int mode;
+  uint8_t frozen[GAL_TREE_N_MAX];     /* parity-check positions are not frozen */
+  uint8_t parity[GAL_TREE_N_MAX];     /* 1 at a parity-check position */
+  int16_t info_pos[GAL_TREE_N_MAX];   /* data positions, ascending */
+  int16_t info_rank[GAL_TREE_N_MAX];  /* k of c_k at a data position, else -1 */
+  int16_t identity[GAL_TREE_N_MAX];   /* no input interleaver */
+  int16_t subblock[GAL_TREE_N_MAX];
+} gal_uci_code_t;
+
+/* a UCI_DECODE or ENCODE job split into segments */
+typedef struct {
+  int a;
+  int e_uci;
+  int segments;
+  int filler;   /* 1 when segment 0 starts with the filler bit */
+  int e;        /* E_r of each segment */
+  gal_uci_code_t code;
+} gal_uci_plan_t;
+
+typedef struct {
+  int a;
+  int e_uci;
+  int list_size;
+  uint32_t class_mask;
+  FILE *trace;
+} gal_uci_job_t;
+
+typedef struct {
+  int status; /* 1 every segment passed, 0 a segment failed, -1 invalid job */
+  int segments;
+  int segment_status[GAL_UCI_SEGMENTS_MAX];
+  int abs_metric[GAL_UCI_SEGMENTS_MAX];
+  int early_end[GAL_UCI_SEGMENTS_MAX];
+  int list_steps;
+  int nodes;
+  uint8_t payload[GAL_UCI_A_MAX];
+} gal_uci_result_t;
+
 /* code construction, TS 38.212 */
 int gal_code_build(int a, int e, gal_code_t *code);
 int gal_schedule_build(const uint8_t *frozen, int n_log2, uint32_t class_mask,
@@ -148,15 +206,40 @@ int gal_node_decode_single(int node_class, int level, const int16_t *llr,
 int gal_node_class_match(int node_class, int level, uint32_t info_mask);
 uint32_t gal_polar_transform(uint32_t v, int size);
 
+/* uplink construction, encoding and decoding */
+int gal_uci_plan(int a, int e_uci, gal_uci_plan_t *plan);
+int gal_uci_code_build(int a, int crc_len, int pc_count, int e,
+                       gal_uci_code_t *code);
+int gal_schedule_build_pc(const uint8_t *frozen, const uint8_t *parity,
+                          int n_log2, uint32_t class_mask,
+                          gal_node_rec_t *records, int max);
+int gal_uci_interleave_order(int e, int16_t *order /* f_j = e_order[j] */);
+int gal_uci_encode(const uint8_t *payload, int a, int e_uci,
+                   uint8_t *coded /* E_UCI bits */);
+int gal_uci_segment_encode(const gal_uci_code_t *code, const uint8_t *bits,
+                           uint8_t *coded /* E_r bits, interleaved */);
+void gal_uci_rate_recover(const gal_uci_code_t *code, const int8_t *received,
+                          int16_t *root_llr);
+int gal_uci_decode(const gal_uci_job_t *job, const int8_t *channel_llr,
+                   gal_uci_result_t *result);
+int gal_decode_core_pc(int n_log2, const uint8_t *frozen,
+                       const uint8_t *parity, const int16_t *root_llr,
+                       int list_size, uint32_t class_mask, uint8_t *u_out,
+                       uint8_t *x_out);
+
 /* floating-point CRC-aided list decoder */
 int gal_float_decode(const gal_code_t *code, const double *channel_llr,
                      int list_size, int rnti_count, const uint32_t *rnti,
                      int *rnti_index, uint8_t *payload);
+int gal_float_uci_decode(const gal_uci_code_t *code, const double *received,
+                         int list_size, uint8_t *bits /* the segment's a */);
 
 /* plain C forms of the DPI functions */
 int gal_model_code_params(int a, int e, int *n_log2, int *mode);
 int gal_model_schedule(int a, int e, int class_mask, int *records, int max);
 int gal_model_frozen(int a, int e, unsigned char *frozen);
+int gal_model_uci_code(int a, int e_uci, int *n_log2, int *mode,
+                       unsigned char *frozen, unsigned char *parity);
 
 #ifdef __cplusplus
 }

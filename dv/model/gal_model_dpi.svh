@@ -22,6 +22,19 @@ import "DPI-C" function int gal_model_decode(
   output int early_end
 );
 
+// bit r of segment_pass is set when segment r passed its CRC
+import "DPI-C" function int gal_model_uci_decode(
+  input int a,
+  input int e_uci,
+  input int list_size,
+  input int class_mask,
+  input byte llr[16385],
+  output bit [1705:0] payload,
+  output int segment_pass,
+  output int list_steps,
+  output int nodes
+);
+
 import "DPI-C" function int gal_model_code_params(
   input  int a,
   input  int e,
@@ -42,6 +55,16 @@ import "DPI-C" function int gal_model_frozen(
   input int a,
   input int e,
   output byte unsigned frozen[512]
+);
+
+// the segment count, or -1; both segments of a job share this code
+import "DPI-C" function int gal_model_uci_code(
+  input int a,
+  input int e_uci,
+  output int n_log2,
+  output int mode,
+  output byte unsigned frozen[1024],
+  output byte unsigned parity[1024]
 );
 
 `endif

@@ -48,9 +48,9 @@ $(MODEL_BUILD)/dpi/Vgal_model_dpi_tb: $(MODEL_DIR)/tools/gal_model_dpi_tb.sv \
 TEST_TARGETS += model-test
 
 model-test: $(MODEL_BUILD)/gal_model_selftest $(MODEL_BUILD)/gal_model_nodecheck \
-  $(MODEL_BUILD)/gal_model_cycles $(MODEL_BUILD)/libgal_model.so \
+  $(MODEL_BUILD)/gal_model_cycles $(MODEL_BUILD)/gal_model_ucitest $(MODEL_BUILD)/libgal_model.so \
   $(MODEL_BUILD)/dpi/Vgal_model_dpi_tb
-	@rm -f $(MODEL_BUILD)/dpi_case.txt; \
+	@rm -f $(MODEL_BUILD)/dpi_case.txt $(MODEL_BUILD)/dpi_uci_case.txt; \
 	status=0; \
 	run() { \
 	  name=$$1; shift; \
@@ -63,7 +63,12 @@ model-test: $(MODEL_BUILD)/gal_model_selftest $(MODEL_BUILD)/gal_model_nodecheck
 	run model-py3gpp $(MODEL_PYTHON) dv/py/model_check.py \
 	  --lib $(MODEL_BUILD)/libgal_model.so --count 600 --seed 1 \
 	  --case-file $(MODEL_BUILD)/dpi_case.txt; \
-	run model-dpi $(MODEL_BUILD)/dpi/Vgal_model_dpi_tb +case=$(MODEL_BUILD)/dpi_case.txt; \
+	run model-uci-leaf $(MODEL_BUILD)/gal_model_ucitest 1; \
+	run model-uci $(MODEL_PYTHON) dv/py/uci_check.py \
+	  --lib $(MODEL_BUILD)/libgal_model.so --count 300 --seed 1 \
+	  --case-file $(MODEL_BUILD)/dpi_uci_case.txt; \
+	run model-dpi $(MODEL_BUILD)/dpi/Vgal_model_dpi_tb +case=$(MODEL_BUILD)/dpi_case.txt \
+	  +uci_case=$(MODEL_BUILD)/dpi_uci_case.txt; \
 	exit $$status
 
 model-bler: model-bler-512 model-bler-512-al8 model-bler-512-al16 model-bler-128

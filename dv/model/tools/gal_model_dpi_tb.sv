@@ -2,8 +2,11 @@ module gal_model_dpi_tb;
   `include "gal_model_dpi.svh"
 
   byte llr[8192];
+  byte uci_llr[16385];
   int records[1536];
   byte unsigned frozen[512];
+  byte unsigned uci_frozen[1024];
+  byte unsigned uci_parity[1024];
   int errors = 0;
 
   task automatic expect_true(input bit condition, input string what);
@@ -40,6 +43,12 @@ module gal_model_dpi_tb;
     int frozen_count;
     int decided;
     int early_end;
+    string uci_file;
+    int uci_a;
+    int e_uci;
+    bit [1705:0] uci_payload;
+    int segment_pass;
+    int segments;
 
     if (!$value$plusargs("case=%s", case_file)) $fatal(1, "no +case=<file>");
     fd = $fopen(case_file, "r");
@@ -116,7 +125,49 @@ module gal_model_dpi_tb;
     expect_true(decided == (1 << n_log2), "decided positions of a full decode");
     expect_true(gal_model_code_params(40, 63, n_log2, mode) == -1, "invalid job accepted");
 
-    if (errors == 0) $display("gal_model_dpi_tb: pass (a=%0d e=%0d, %0d nodes)", a, e, count);
+    // uplink job: a e_uci list class_mask, payload bits, llr values
+    if ($value$plusargs("uci_case=%s", uci_file)) begin
+      fd = $fopen(uci_file, "r");
+      if (fd == 0) $fatal(1, "cannot open %s", uci_file);
+      void'($fscanf(fd, "%d %d %d %d", uci_a, e_uci, list_size, class_mask));
+      void'($fscanf(fd, "%s", payload_text));
+      for (int i = 0; i < e_uci; i++) begin
+        void'($fscanf(fd, "%d", value));
+        uci_llr[i] = byte'(value | (($urandom & 3) << 6));
+      end
+      $fclose(fd);
+      status = gal_model_uci_decode(
+          uci_a,
+          e_uci,
+          list_size,
+          class_mask,
+          uci_llr,
+          uci_payload,
+          segment_pass,
+          list_steps,
+          nodes
+      );
+      segments = gal_model_uci_code(uci_a, e_uci, n_log2, mode, uci_frozen, uci_parity);
+      frozen_count = 0;
+      for (int i = 0; i < (1 << n_log2); i++)
+      frozen_count += int'(uci_frozen[i] == 0 && uci_parity[i] == 0);
+      expect_true(frozen_count == (uci_a + 1) / 2 + 11, "uci data positions of a segment");
+      expect_true(status == 1, "uci job failed");
+      expect_true(segments == 2 && segment_pass == 3, "uci segments passed");
+      expect_true(list_steps > 0 && nodes > 0, "uci step and node counts");
+      for (int i = 0; i < 1706; i++)
+      expect_true(uci_payload[i] == (i < uci_a && payload_text[i] == "1"),
+                  $sformatf("uci payload bit %0d", i));
+      expect_true(gal_model_uci_decode(
+          12, 20, 8, class_mask, uci_llr, uci_payload, segment_pass, list_steps, nodes
+      ) == -1, "uci job a=12 e_uci=20 accepted");
+    end else begin
+      expect_true(0, "no +uci_case=<file>");
+    end
+
+    if (errors == 0)
+      $display("gal_model_dpi_tb: pass (a=%0d e=%0d, %0d nodes; uplink a=%0d e_uci=%0d)", a, e,
+               count, uci_a, e_uci);
     else $fatal(1, "gal_model_dpi_tb: %0d failures", errors);
     $finish;
   end
