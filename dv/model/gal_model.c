@@ -368,7 +368,7 @@ static void schedule_visit(schedule_ctx_t *ctx, int level, int index) {
   /* a parity-check position is only ever a leaf of its own */
   node_class = -1;
   if (level == 0 && has_parity) {
-    node_class = GAL_NODE_PC;
+    node_class = GAL_NODE_PCHECK;
   } else if (level == 0) {
     node_class = all_frozen ? GAL_NODE_RATE0 : GAL_NODE_RATE1;
   } else if (has_parity) {
@@ -503,6 +503,7 @@ typedef struct {
   int crc_on;
   int uplink;
   int crc_len;
+  int filler;
   int a;
   const int16_t *info_rank;
   const int16_t *interleave;
@@ -696,7 +697,7 @@ static int node_candidates(const path_t *path, int node_class, int level,
   int lanes = parity_lanes(node_class);
   int info[8], info_count, period;
 
-  if (node_class == GAL_NODE_PC) {
+  if (node_class == GAL_NODE_PCHECK) {
     int bit = (int)(pc_rotate(path->pc_register) & 1);
     x[0] = (uint32_t)bit;
     increment[0] = bit != (y[0] < 0) ? llr_abs(y[0]) : 0;
@@ -872,6 +873,7 @@ static void crc_apply(decoder_t *dec, path_t *path, int position) {
   i = dec->interleave[rank];
   if (i < dec->a) {
     if (bit) path->crc_state ^= dec->column[i];
+    if (bit && i == 0 && dec->filler) path->crc_miss = 1;
   } else if (dec->uplink) {
     int m = i - dec->a;
     if (bit != (int)((path->crc_state >> (dec->crc_len - 1 - m)) & 1))
@@ -953,7 +955,7 @@ static uint32_t node_reliability(int node_class, int level, const int16_t *y) {
   for (k = 0; k < size; k++) sum += (uint32_t)llr_abs(y[k]);
   switch (node_class) {
     case GAL_NODE_RATE0:
-    case GAL_NODE_PC:
+    case GAL_NODE_PCHECK:
       return sum;
     case GAL_NODE_RATE1:
       frozen = 0;
@@ -1493,7 +1495,8 @@ void gal_uci_rate_recover(const gal_uci_code_t *code, const int8_t *received,
 
 static int uci_segment_decode(const gal_uci_code_t *code,
                               const gal_uci_job_t *job, const int8_t *received,
-                              FILE *trace, uint8_t *bits, int *abs_metric,
+                              int filler, FILE *trace, uint8_t *bits,
+                              int *abs_metric,
                               int *early_end, int *list_steps, int *nodes) {
   int16_t root[GAL_TREE_N_MAX];
   gal_node_rec_t records[GAL_TREE_N_MAX];
@@ -1509,6 +1512,7 @@ static int uci_segment_decode(const gal_uci_code_t *code,
   dec->crc_on = 1;
   dec->uplink = 1;
   dec->crc_len = code->crc_len;
+  dec->filler = filler;
   dec->a = code->a;
   dec->info_rank = code->info_rank;
   dec->interleave = code->identity;
@@ -1575,7 +1579,7 @@ int gal_uci_decode(const gal_uci_job_t *job, const int8_t *channel_llr,
     uint8_t bits[GAL_TREE_N_MAX];
     int head = r == 0 && plan.filler, steps = 0, nodes = 0;
     int ok = uci_segment_decode(&plan.code, job, channel_llr + r * plan.e,
-                                trace, bits, &result->abs_metric[r],
+                                head, trace, bits, &result->abs_metric[r],
                                 &result->early_end[r], &steps, &nodes);
     result->segment_status[r] = ok;
     result->list_steps += steps;

@@ -57,7 +57,7 @@ enum gal_node_class {
   GAL_NODE_TYPE4 = 7,
   GAL_NODE_TYPE5 = 8,
   GAL_NODE_CLASSES = 9,
-  GAL_NODE_PC = 9 /* parity-check leaf, never matched by a pattern */
+  GAL_NODE_PCHECK = 9 /* parity-check leaf, never matched by a pattern */
 };
 
 #define GAL_CLASS_MASK_BUILD 0x1ffu

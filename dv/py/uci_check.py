@@ -164,6 +164,30 @@ def check_directed(ck, rng, case_file):
              "a=12 e_uci=8192 gives n=256 with 32 copies")
 
 
+def check_segment_fail(ck, rng):
+    # segment 0 sent with the filler bit at 1: its CRC holds, the filler rule fails it
+    a, e_uci = 1013, 4001
+    payload = rng.integers(0, 2, a)
+    code = enc_ref.plan(a, e_uci)
+    padded = np.concatenate([np.ones(1, dtype=np.int64), payload])
+    parts = [enc_ref.encode_segment(padded[r * code["seg_len"]:(r + 1) * code["seg_len"]],
+                                    code)[0] for r in range(2)]
+    coded = np.concatenate(parts + [np.zeros(1, dtype=np.int64)])
+    llr = clean_llr(rng, coded, "random")
+    status, bits, passed, _, _ = ck.decode(a, e_uci, 8, CLASS_MASK_FULL, pack_llr(rng, llr))
+    ck.check(status == 0 and passed == 2 and not any(bits),
+             f"filler bit 1: status {status} segments passed {passed}")
+
+    # segment 1 replaced by noise: no payload although segment 0 passes
+    out, code, _ = enc_ref.encode(payload, e_uci)
+    llr = clean_llr(rng, out, "random")
+    llr[code["e"]:2 * code["e"]] = rng.integers(-31, 32, code["e"])
+    status, bits, passed, _, _ = ck.decode(a, e_uci, 8, CLASS_MASK_FULL, pack_llr(rng, llr))
+    ck.check(status == 0 and passed == 1 and not any(bits),
+             f"segment 1 noise: status {status} segments passed {passed}")
+    print("segment failures: filler bit decided as 1, a segment of noise")
+
+
 def check_grid(ck, rng, count):
     cases = enc_ref.grid(rng, count)
     for index, (a, e_uci) in enumerate(cases):
@@ -194,6 +218,7 @@ def main():
     ck = Checker(args.lib)
     rng = np.random.default_rng(args.seed)
     check_directed(ck, rng, args.case_file)
+    check_segment_fail(ck, rng)
     check_grid(ck, rng, args.count)
     print(f"uci_check: {ck.checks} checks, {ck.failures} failures")
     return 1 if ck.failures else 0

@@ -89,7 +89,7 @@ static void check_parity_leaf(gal_rng_t *rng, int n_log2, int data,
                                   64);
     for (i = 0; i < count; i++) {
       int size = 1 << records[i].level, base = records[i].index * size, k;
-      if (records[i].node_class == GAL_NODE_PC) {
+      if (records[i].node_class == GAL_NODE_PCHECK) {
         CHECK(records[i].level == 0 && parity[base],
               "parity-check leaf at a non-parity position %d", base);
         pc_leaves++;
@@ -248,6 +248,53 @@ static void check_float(gal_rng_t *rng) {
   printf("float reference: clean frames of 5 jobs decoded\n");
 }
 
+/* schedule counts of the decoder algorithm chapter (uplink decode cycle count) */
+static void check_counts(void) {
+  static const int rows[][6] = {
+      /* a, e_uci, list, nodes, list steps, cycles */
+      {200, 1024, 8, 45, 120, 887},    {200, 1024, 4, 45, 76, 623},
+      {200, 1024, 2, 45, 50, 467},     {200, 1024, 1, 45, 50, 467},
+      {400, 1024, 8, 53, 207, 1433},   {1012, 1087, 8, 32, 224, 1472},
+      {1706, 16385, 8, 49, 279, 1853}, {16, 240, 8, 21, 27, 225},
+      {12, 8192, 8, 22, 26, 222},      {12, 21, 8, 13, 24, 181}};
+  /* the A = 12, E_UCI = 24 example: level, index and class of its first nodes */
+  static const int head[][3] = {{2, 0, GAL_NODE_REP},
+                                {0, 4, GAL_NODE_PCHECK},
+                                {0, 5, GAL_NODE_RATE1},
+                                {1, 3, GAL_NODE_RATE1},
+                                {0, 8, GAL_NODE_PCHECK}};
+  gal_node_rec_t records[GAL_TREE_N_MAX];
+  gal_uci_plan_t plan;
+  int i, count, steps, cycles;
+
+  for (i = 0; i < 10; i++) {
+    const int *row = rows[i];
+    CHECK(gal_uci_plan(row[0], row[1], &plan) == 0, "a=%d e_uci=%d invalid",
+          row[0], row[1]);
+    count = gal_schedule_build_pc(plan.code.frozen, plan.code.parity,
+                                  plan.code.n_log2, GAL_CLASS_MASK_BUILD,
+                                  records, GAL_TREE_N_MAX);
+    cycles = gal_schedule_cycles(records, count, plan.code.n_log2, row[2],
+                                 &steps);
+    CHECK(count == row[3] && steps == row[4] && cycles == row[5],
+          "a=%d e_uci=%d list %d: nodes %d steps %d cycles %d", row[0], row[1],
+          row[2], count, steps, cycles);
+  }
+
+  gal_uci_plan(12, 24, &plan);
+  count = gal_schedule_build_pc(plan.code.frozen, plan.code.parity,
+                                plan.code.n_log2, GAL_CLASS_MASK_BUILD,
+                                records, GAL_TREE_N_MAX);
+  for (i = 0; i < 5; i++)
+    CHECK(count > i && records[i].level == head[i][0] &&
+              records[i].index == head[i][1] &&
+              records[i].node_class == head[i][2],
+          "a=12 e_uci=24 node %d", i);
+  CHECK(plan.code.parity[4] && plan.code.parity[8] && plan.code.parity[16],
+        "a=12 e_uci=24 parity-check positions");
+  printf("schedule counts: 10 rows and the a=12 e_uci=24 example\n");
+}
+
 int main(int argc, char **argv) {
   gal_rng_t rng;
   rng.state = argc > 1 ? strtoull(argv[1], NULL, 0) : 1;
@@ -257,6 +304,7 @@ int main(int argc, char **argv) {
   check_parity_leaf(&rng, 4, 8, 1000, GAL_CLASS_MASK_BUILD);
   check_parity_leaf(&rng, 5, 12, 500, GAL_CLASS_MASK_BUILD);
   check_parity_leaf(&rng, 5, 12, 500, GAL_CLASS_MASK_BASIC);
+  check_counts();
   check_copies(&rng, 20);
   check_survey();
   check_float(&rng);
