@@ -14,7 +14,8 @@ int gal_model_decode(int a, int e, int list_size, int rnti_count, int rnti0,
                      int *nodes, int *decided, int *early_end);
 int gal_model_uci_decode(int a, int e_uci, int list_size, int class_mask,
                          const char *llr, svBitVecVal *payload,
-                         int *segment_pass, int *list_steps, int *nodes);
+                         int *segment_pass, int *metric0, int *metric1,
+                         int *list_steps, int *nodes);
 
 #ifdef __cplusplus
 }
@@ -65,7 +66,8 @@ int gal_model_decode(int a, int e, int list_size, int rnti_count, int rnti0,
 
 int gal_model_uci_decode(int a, int e_uci, int list_size, int class_mask,
                          const char *llr, svBitVecVal *payload,
-                         int *segment_pass, int *list_steps, int *nodes) {
+                         int *segment_pass, int *metric0, int *metric1,
+                         int *list_steps, int *nodes) {
   int8_t channel[GAL_UCI_E_MAX];
   gal_uci_job_t job;
   gal_uci_result_t result;
@@ -89,6 +91,8 @@ int gal_model_uci_decode(int a, int e_uci, int list_size, int class_mask,
     for (i = 0; i < a; i++)
       payload[i / 32] |= (svBitVecVal)result.payload[i] << (i % 32);
   *segment_pass = result.segment_status[0] | result.segment_status[1] << 1;
+  *metric0 = result.segments > 0 ? result.abs_metric[0] : -1;
+  *metric1 = result.segments > 1 ? result.abs_metric[1] : -1;
   *list_steps = result.list_steps;
   *nodes = result.nodes;
   return result.status;

@@ -22,7 +22,8 @@ import "DPI-C" function int gal_model_decode(
   output int early_end
 );
 
-// bit r of segment_pass is set when segment r passed its CRC
+// bit r of segment_pass is set when segment r passed its CRC, and metric<r>
+// is its winner's absolute metric, -1 for no hit or no segment r
 import "DPI-C" function int gal_model_uci_decode(
   input int a,
   input int e_uci,
@@ -31,6 +32,8 @@ import "DPI-C" function int gal_model_uci_decode(
   input byte llr[16385],
   output bit [1705:0] payload,
   output int segment_pass,
+  output int metric0,
+  output int metric1,
   output int list_steps,
   output int nodes
 );

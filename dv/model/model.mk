@@ -21,6 +21,8 @@ MODEL_BLER_512 := --a 40 --e 432 --snr -8.5:-6:0.25
 MODEL_BLER_512_AL8 := --a 40 --e 864 --snr -11:-9.5:0.25
 MODEL_BLER_512_AL16 := --a 40 --e 1728 --snr -14:-12.5:0.25
 MODEL_BLER_128 := --a 16 --e 128 --snr -6.5:-3:0.25
+MODEL_BLER_UCI_1024 := --uci --a 400 --e 1024 --snr -3.25:-2:0.25
+MODEL_BLER_UCI_256 := --uci --a 16 --e 240 --snr -10.5:-8:0.25
 MODEL_NOISE_E := 432 864 1728
 MODEL_NOISE_FRAMES ?= 2000
 
@@ -43,7 +45,7 @@ $(MODEL_BUILD)/dpi/Vgal_model_dpi_tb: $(MODEL_DIR)/tools/gal_model_dpi_tb.sv \
 	  $(MODEL_DIR)/tools/gal_model_dpi_tb.sv $(MODEL_DPI_SRC)
 
 .PHONY: model-test model-bler model-bler-512 model-bler-512-al8 model-bler-512-al16
-.PHONY: model-bler-128 model-noise
+.PHONY: model-bler-128 model-noise model-bler-uci model-bler-uci-1024 model-bler-uci-256
 
 TEST_TARGETS += model-test
 
@@ -88,6 +90,17 @@ model-bler-512-al16: $(MODEL_BUILD)/gal_model_bler
 model-bler-128: $(MODEL_BUILD)/gal_model_bler
 	$(MODEL_BUILD)/gal_model_bler $(MODEL_BLER_128) --frames $(MODEL_BLER_FRAMES) \
 	  --scale $(MODEL_BLER_SCALE) --seed 2 $(MODEL_ABANDON_ARG)
+
+# uplink jobs at L = 8 against float CA-SCL L = 8 with the same parity-check rule
+model-bler-uci: model-bler-uci-1024 model-bler-uci-256
+
+model-bler-uci-1024: $(MODEL_BUILD)/gal_model_bler
+	$(MODEL_BUILD)/gal_model_bler $(MODEL_BLER_UCI_1024) --frames $(MODEL_BLER_FRAMES) \
+	  --scale $(MODEL_BLER_SCALE) --seed 6
+
+model-bler-uci-256: $(MODEL_BUILD)/gal_model_bler
+	$(MODEL_BUILD)/gal_model_bler $(MODEL_BLER_UCI_256) --frames $(MODEL_BLER_FRAMES) \
+	  --scale $(MODEL_BLER_SCALE) --seed 7
 
 model-noise: $(MODEL_BUILD)/gal_model_bler
 	@status=0; \

@@ -38,12 +38,15 @@ class Checker:
             llr_bytes + bytes(E_UCI_MAX - len(llr_bytes)))
         payload = (ctypes.c_uint32 * PAYLOAD_WORDS)()
         passed = ctypes.c_int()
+        metrics = (ctypes.c_int(), ctypes.c_int())
         steps = ctypes.c_int()
         nodes = ctypes.c_int()
         status = self.lib.gal_model_uci_decode(
             a, e_uci, list_size, class_mask, llr, payload, ctypes.byref(passed),
-            ctypes.byref(steps), ctypes.byref(nodes))
+            ctypes.byref(metrics[0]), ctypes.byref(metrics[1]), ctypes.byref(steps),
+            ctypes.byref(nodes))
         bits = [(payload[i // 32] >> (i % 32)) & 1 for i in range(enc_ref.A_MAX)]
+        self.metrics = [m.value for m in metrics]
         return status, bits, passed.value, steps.value, nodes.value
 
     def code(self, a, e_uci):
@@ -102,11 +105,13 @@ def run_case(ck, rng, name, a, e_uci, list_size, class_mask, style="random"):
     llr = clean_llr(rng, out, style)
     status, bits, passed, steps, nodes = ck.decode(a, e_uci, list_size, class_mask,
                                                    pack_llr(rng, llr))
+    metrics = [0] * code["count"] + [-1] * (2 - code["count"])
     ck.check(status == 1 and passed == (1 << code["count"]) - 1 and bits[:a] == list(payload)
-             and not any(bits[a:]),
+             and not any(bits[a:]) and ck.metrics == metrics,
              f"{name}: a={a} e_uci={e_uci} n={size} mode={code['mode']} pc={code['pc_count']} "
              f"wm={code['pc_wm']} segments={code['count']} list={list_size} "
-             f"mask={class_mask:#x}: status {status} segments passed {passed}")
+             f"mask={class_mask:#x}: status {status} segments passed {passed} "
+             f"metrics {ck.metrics}")
     combos.add((code["count"], code["mode"], code["pc_count"], code["pc_wm"], a % 2))
     stats_n.add(size)
     return payload, llr

@@ -25,6 +25,7 @@ typedef struct {
   uint32_t abandon;
   int noise;
   int run_float;
+  int uci;
 } options_t;
 
 /* q = round(scale * r / sigma): scale LSBs per noise standard deviation */
@@ -50,6 +51,7 @@ static int parse(int argc, char **argv, options_t *opt) {
   opt->abandon = GAL_ABANDON_DEFAULT;
   opt->noise = 0;
   opt->run_float = 1;
+  opt->uci = 0;
   for (i = 1; i < argc; i++) {
     const char *arg = argv[i];
     const char *value = i + 1 < argc ? argv[i + 1] : NULL;
@@ -59,6 +61,10 @@ static int parse(int argc, char **argv, options_t *opt) {
     }
     if (!strcmp(arg, "--no-float")) {
       opt->run_float = 0;
+      continue;
+    }
+    if (!strcmp(arg, "--uci")) {
+      opt->uci = 1;
       continue;
     }
     if (!value) return -1;
@@ -104,14 +110,111 @@ static int crossing(const double *snr, const double *rate, int count,
   return -1;
 }
 
+static int report_gap(const options_t *opt, const double *snr,
+                      const double *rate_bit, const double *rate_float,
+                      int points) {
+  double cross_bit = 0, cross_float = 0;
+  int have_bit, have_float;
+
+  have_bit = crossing(snr, rate_bit, points, &cross_bit) == 0;
+  have_float = opt->run_float && crossing(snr, rate_float, points, &cross_float) == 0;
+  if (have_bit)
+    printf("bit-true: 1%% BLER at %.3f dB\n", cross_bit);
+  else
+    printf("bit-true: 1%% BLER not bracketed by the SNR range\n");
+  if (!opt->run_float) return have_bit ? 0 : 1;
+  if (have_float)
+    printf("float CA-SCL L=8: 1%% BLER at %.3f dB\n", cross_float);
+  else
+    printf("float CA-SCL L=8: 1%% BLER not bracketed by the SNR range\n");
+  if (!have_bit || !have_float) return 1;
+  printf("gap %.3f dB, target within %.2f dB: %s\n", cross_bit - cross_float,
+         TARGET_GAP_DB, cross_bit - cross_float <= TARGET_GAP_DB ? "met" : "MISSED");
+  return cross_bit - cross_float <= TARGET_GAP_DB ? 0 : 1;
+}
+
+/* UCI jobs: the whole job against the float reference segment by segment */
+static int run_uci(const options_t *opt) {
+  static uint8_t payload[GAL_UCI_A_MAX], coded[GAL_UCI_E_MAX];
+  static int8_t llr[GAL_UCI_E_MAX];
+  static double soft[GAL_UCI_E_MAX];
+  double snr[SNR_POINTS_MAX], rate_bit[SNR_POINTS_MAX],
+      rate_float[SNR_POINTS_MAX];
+  gal_uci_plan_t plan;
+  gal_rng_t rng;
+  int points = 0, frame, i, r;
+  double x;
+
+  if (gal_uci_plan(opt->a, opt->e, &plan) != 0) {
+    fprintf(stderr, "invalid uci job a=%d e_uci=%d\n", opt->a, opt->e);
+    return 2;
+  }
+  printf("uci a=%d e_uci=%d segments %d k=%d e_r=%d n=%d mode=%d n_pc=%d "
+         "n_pc_wm=%d, list %d, class mask 0x%03x, BPSK AWGN, snr is Es/N0, "
+         "channel llr = clamp(round(%.3f * r / sigma), -31, 31)\n",
+         opt->a, opt->e, plan.segments, plan.code.k, plan.e, plan.code.n,
+         plan.code.mode, plan.code.pc_count, plan.code.pc_wm, opt->list_size,
+         opt->class_mask, opt->scale);
+
+  rng.state = opt->seed;
+  for (x = opt->snr_start; x <= opt->snr_stop + 1e-9 && points < SNR_POINTS_MAX;
+       x += opt->snr_step) {
+    double sigma = sqrt(1.0 / (2.0 * pow(10.0, x / 10.0)));
+    int errors_bit = 0, errors_float = 0;
+    for (frame = 0; frame < opt->frames; frame++) {
+      gal_uci_job_t job;
+      gal_uci_result_t result;
+      int start = 0, float_ok = 1;
+
+      memset(&job, 0, sizeof(job));
+      job.a = opt->a;
+      job.e_uci = opt->e;
+      job.list_size = opt->list_size;
+      job.class_mask = opt->class_mask;
+      for (i = 0; i < opt->a; i++) payload[i] = gal_rng_next(&rng) & 1;
+      gal_uci_encode(payload, opt->a, opt->e, coded);
+      for (i = 0; i < opt->e; i++) {
+        double value = (coded[i] ? -1.0 : 1.0) + sigma * gal_rng_gauss(&rng);
+        soft[i] = 2.0 * value / (sigma * sigma);
+        llr[i] = (int8_t)quantize(value / sigma, opt->scale);
+      }
+      if (gal_uci_decode(&job, llr, &result) != 1 ||
+          memcmp(result.payload, payload, (size_t)opt->a) != 0)
+        errors_bit++;
+
+      if (!opt->run_float) continue;
+      for (r = 0; r < plan.segments && float_ok; r++) {
+        uint8_t bits[GAL_TREE_N_MAX];
+        int head = r == 0 && plan.filler;
+        float_ok = gal_float_uci_decode(&plan.code, soft + r * plan.e, 8,
+                                        bits) == 1 &&
+                   (!head || bits[0] == 0) &&
+                   memcmp(bits + head, payload + start,
+                          (size_t)(plan.code.a - head)) == 0;
+        start += plan.code.a - head;
+      }
+      errors_float += !float_ok;
+    }
+    snr[points] = x;
+    rate_bit[points] = (double)errors_bit / opt->frames;
+    rate_float[points] = (double)errors_float / opt->frames;
+    printf("snr %6.2f dB frames %d bit-true errors %5d bler %.5f", x,
+           opt->frames, errors_bit, rate_bit[points]);
+    if (opt->run_float)
+      printf(" float errors %5d bler %.5f", errors_float, rate_float[points]);
+    printf("\n");
+    fflush(stdout);
+    points++;
+  }
+  return report_gap(opt, snr, rate_bit, rate_float, points);
+}
+
 static int run_bler(const options_t *opt, const gal_code_t *code) {
   gal_rng_t rng;
   double snr[SNR_POINTS_MAX], rate_bit[SNR_POINTS_MAX],
       rate_float[SNR_POINTS_MAX];
   int points = 0, frame, i;
   double x;
-  double cross_bit = 0, cross_float = 0;
-  int have_bit, have_float;
 
   rng.state = opt->seed;
   for (x = opt->snr_start; x <= opt->snr_stop + 1e-9 && points < SNR_POINTS_MAX;
@@ -172,22 +275,7 @@ static int run_bler(const options_t *opt, const gal_code_t *code) {
     fflush(stdout);
     points++;
   }
-
-  have_bit = crossing(snr, rate_bit, points, &cross_bit) == 0;
-  have_float = opt->run_float && crossing(snr, rate_float, points, &cross_float) == 0;
-  if (have_bit)
-    printf("bit-true: 1%% BLER at %.3f dB\n", cross_bit);
-  else
-    printf("bit-true: 1%% BLER not bracketed by the SNR range\n");
-  if (!opt->run_float) return have_bit ? 0 : 1;
-  if (have_float)
-    printf("float CA-SCL L=8: 1%% BLER at %.3f dB\n", cross_float);
-  else
-    printf("float CA-SCL L=8: 1%% BLER not bracketed by the SNR range\n");
-  if (!have_bit || !have_float) return 1;
-  printf("gap %.3f dB, target within %.2f dB: %s\n", cross_bit - cross_float,
-         TARGET_GAP_DB, cross_bit - cross_float <= TARGET_GAP_DB ? "met" : "MISSED");
-  return cross_bit - cross_float <= TARGET_GAP_DB ? 0 : 1;
+  return report_gap(opt, snr, rate_bit, rate_float, points);
 }
 
 /* noise-only hypotheses: decode time and false alarms */
@@ -234,9 +322,10 @@ int main(int argc, char **argv) {
     fprintf(stderr,
             "usage: gal_model_bler [--a A] [--e E] [--list L] [--frames F] "
             "[--seed S] [--snr start:stop:step] [--scale C] [--class-mask M] "
-            "[--abandon T] [--noise] [--no-float]\n");
+            "[--abandon T] [--noise] [--no-float] [--uci]\n");
     return 2;
   }
+  if (opt.uci) return run_uci(&opt);
   if (gal_code_build(opt.a, opt.e, &code) != 0) {
     fprintf(stderr, "invalid code a=%d e=%d\n", opt.a, opt.e);
     return 2;

@@ -48,6 +48,8 @@ module gal_model_dpi_tb;
     int e_uci;
     bit [1705:0] uci_payload;
     int segment_pass;
+    int metric0;
+    int metric1;
     int segments;
 
     if (!$value$plusargs("case=%s", case_file)) $fatal(1, "no +case=<file>");
@@ -144,6 +146,8 @@ module gal_model_dpi_tb;
           uci_llr,
           uci_payload,
           segment_pass,
+          metric0,
+          metric1,
           list_steps,
           nodes
       );
@@ -154,12 +158,14 @@ module gal_model_dpi_tb;
       expect_true(frozen_count == (uci_a + 1) / 2 + 11, "uci data positions of a segment");
       expect_true(status == 1, "uci job failed");
       expect_true(segments == 2 && segment_pass == 3, "uci segments passed");
+      expect_true(metric0 == 0 && metric1 == 0, "uci metrics of a clean frame");
       expect_true(list_steps > 0 && nodes > 0, "uci step and node counts");
       for (int i = 0; i < 1706; i++)
       expect_true(uci_payload[i] == (i < uci_a && payload_text[i] == "1"),
                   $sformatf("uci payload bit %0d", i));
       expect_true(gal_model_uci_decode(
-          12, 20, 8, class_mask, uci_llr, uci_payload, segment_pass, list_steps, nodes
+          12, 20, 8, class_mask, uci_llr, uci_payload, segment_pass, metric0, metric1,
+          list_steps, nodes
       ) == -1, "uci job a=12 e_uci=20 accepted");
     end else begin
       expect_true(0, "no +uci_case=<file>");
