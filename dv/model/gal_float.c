@@ -232,7 +232,7 @@ int gal_float_decode(const gal_code_t *code, const double *channel_llr,
   return *rnti_index >= 0;
 }
 
-/* the uplink segment of one code: deinterleave, recover, decode, CRC at the end */
+/* one uplink segment: deinterleave, recover, decode, CRC at the end */
 int gal_float_uci_decode(const gal_uci_code_t *code, const double *received,
                          int list_size, uint8_t *bits) {
   double channel[GAL_E_MAX], y[GAL_TREE_N_MAX], root[GAL_TREE_N_MAX];

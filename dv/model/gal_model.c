@@ -1547,7 +1547,8 @@ static int uci_segment_decode(const gal_uci_code_t *code,
   }
   if (trace) {
     if (winner >= 0)
-      fprintf(trace, "end hit slot %d metric %d\n", winner, *abs_metric);
+      fprintf(trace, "end hit slot %d rnti 0 metric %d\n", winner,
+              *abs_metric);
     else
       fprintf(trace, "end miss %s\n", end == 1 ? "flagged" : "no_path");
   }
@@ -1585,7 +1586,8 @@ int gal_uci_decode(const gal_uci_job_t *job, const int8_t *channel_llr,
     result->list_steps += steps;
     result->nodes += nodes;
     if (ok)
-      for (i = head; i < plan.code.a; i++) result->payload[start + i - head] = bits[i];
+      for (i = head; i < plan.code.a; i++)
+        result->payload[start + i - head] = bits[i];
     start += plan.code.a - head;
     passed &= ok;
   }

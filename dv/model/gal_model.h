@@ -122,7 +122,7 @@ typedef struct {
   int n_log2;
   int n;
   int mode;
-  uint8_t frozen[GAL_TREE_N_MAX];     /* parity-check positions are not frozen */
+  uint8_t frozen[GAL_TREE_N_MAX];     /* 0 at a parity-check position */
   uint8_t parity[GAL_TREE_N_MAX];     /* 1 at a parity-check position */
   int16_t info_pos[GAL_TREE_N_MAX];   /* data positions, ascending */
   int16_t info_rank[GAL_TREE_N_MAX];  /* k of c_k at a data position, else -1 */

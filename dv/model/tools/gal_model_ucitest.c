@@ -33,7 +33,7 @@ static int root_metric(const int16_t *llr, const uint8_t *x, int n) {
   return metric;
 }
 
-/* the parity-check bit at i is the sum of the data bits at j < i, j = i mod 5 */
+/* parity-check bit i: XOR of the data bits at j < i with j = i mod 5 */
 static void place_parity(uint8_t *u, const uint8_t *frozen,
                          const uint8_t *parity, int n) {
   int i, j;
@@ -134,8 +134,9 @@ static void check_parity_leaf(gal_rng_t *rng, int n_log2, int data,
           metric, root_metric(llr, x_dec, n));
     CHECK(metric >= best, "n=%d metric %d below ML %d", n, metric, best);
     if ((1 << data) <= GAL_LIST_MAX)
-      CHECK(metric == best, "n=%d data=%d list keeps every word, metric %d ML %d",
-            n, data, metric, best);
+      CHECK(metric == best,
+            "n=%d data=%d list keeps every word, metric %d ML %d", n, data,
+            metric, best);
     equal += metric == best;
   }
   printf("parity-check leaf n=%d data=%d mask 0x%03x: list-8 winner is ML in "
@@ -203,8 +204,8 @@ static void check_survey(void) {
       if (gal_uci_code_build(a, crc_len, pc, e, &code) == 0) {
         built++;
       } else if (shown++ < 5) {
-        printf("segment a'=%d e_r=%d passes the interface rule and has no code\n",
-               a, e);
+        printf("segment a'=%d e_r=%d passes the interface rule, no code\n", a,
+               e);
       }
     }
   }
@@ -248,7 +249,7 @@ static void check_float(gal_rng_t *rng) {
   printf("float reference: clean frames of 5 jobs decoded\n");
 }
 
-/* schedule counts of the decoder algorithm chapter (uplink decode cycle count) */
+/* counts of the algorithm chapter, section Uplink decode cycle count */
 static void check_counts(void) {
   static const int rows[][6] = {
       /* a, e_uci, list, nodes, list steps, cycles */
@@ -257,7 +258,7 @@ static void check_counts(void) {
       {400, 1024, 8, 53, 207, 1433},   {1012, 1087, 8, 32, 224, 1472},
       {1706, 16385, 8, 49, 279, 1853}, {16, 240, 8, 21, 27, 225},
       {12, 8192, 8, 22, 26, 222},      {12, 21, 8, 13, 24, 181}};
-  /* the A = 12, E_UCI = 24 example: level, index and class of its first nodes */
+  /* the A = 12, E_UCI = 24 example: level, index and class of node 0 to 4 */
   static const int head[][3] = {{2, 0, GAL_NODE_REP},
                                 {0, 4, GAL_NODE_PCHECK},
                                 {0, 5, GAL_NODE_RATE1},
@@ -292,7 +293,22 @@ static void check_counts(void) {
           "a=12 e_uci=24 node %d", i);
   CHECK(plan.code.parity[4] && plan.code.parity[8] && plan.code.parity[16],
         "a=12 e_uci=24 parity-check positions");
-  printf("schedule counts: 10 rows and the a=12 e_uci=24 example\n");
+
+  /* the two jobs whose root is one node */
+  gal_uci_plan(20, 32, &plan);
+  count = gal_schedule_build_pc(plan.code.frozen, plan.code.parity,
+                                plan.code.n_log2, GAL_CLASS_MASK_BUILD,
+                                records, GAL_TREE_N_MAX);
+  CHECK(count == 1 && records[0].node_class == GAL_NODE_SPC,
+        "a=20 e_uci=32 root is one SPC node");
+  gal_uci_plan(21, 32, &plan);
+  count = gal_schedule_build_pc(plan.code.frozen, plan.code.parity,
+                                plan.code.n_log2, GAL_CLASS_MASK_BUILD,
+                                records, GAL_TREE_N_MAX);
+  CHECK(count == 1 && records[0].node_class == GAL_NODE_RATE1,
+        "a=21 e_uci=32 root is one RATE1 node");
+  printf("schedule counts: 10 rows, the a=12 e_uci=24 example and the two "
+         "one-node roots\n");
 }
 
 int main(int argc, char **argv) {

@@ -135,6 +135,7 @@ stages still run.
 | `formal` | the SymbiYosys proofs of `dv/formal/README.md`; a proof listed in `dv/formal/known_failures.txt` is reported but does not fail the run |
 | `mutants`, `mutants-eqy` | the rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit's test, and the equivalence proofs of the rows that survive |
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
+| `model-bler-uci` | error-rate runs of the C model's uplink decoding at L = 8 against a float CA-SCL decoder at L = 8 with the same parity-check rule (`model-bler-uci-1024` for A = 400, E_UCI = 1,024 and `model-bler-uci-256` for A = 16, E_UCI = 240), not part of `test` or CI |
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold, with the frames each list engine decoded; it fails unless each list engine decoded at least a third of them |
 | `test-top-noise [NOISE_FRAMES=<n>]` | the top-level noise-time test with 200 noise frames per level unless given |
 | `test-top-search-engines [BENCH_RESEED=<n>]` | `search_bench` at threshold 0 in this build and in the build `engine1` (built in `build/builds/engine1`), with each benchmark run's stimulus drawn from `BENCH_RESEED` so that both builds run the same benchmark. It fails unless this build takes at most 60% of the one-engine cycles with both memory models and every planted DCI is found in both. It is not part of `test` or CI |
