@@ -1564,6 +1564,33 @@ The first code is punctured and the others are in repetition mode, so only
 the first depends on bits 31:16 of the threshold field. The noise-only
 decode times are given in `Metric abandonment`_.
 
+Uplink codes are compared in the same way by ``make model-bler-uci``, both
+decoders at L = 8. The float decoder decodes each parity-check leaf as a
+frozen bit whose value is the register bit of its own path, as the
+bit-true decoder does, and checks the whole CRC of a segment at the end. The
+frames carry random payloads through the model's uplink encoder, and a frame
+is in error unless every payload bit of the job is returned.
+
+.. list-table:: ``make model-bler-uci``, 20,000 frames per point, 0.25 dB steps
+   :header-rows: 1
+
+   * - Code
+     - Bit-true 1% BLER
+     - Float 1% BLER
+     - Gap
+     - Target
+   * - A = 400, E\ :sub:`UCI` = 1,024 (N = 1,024, K = 411, repetition)
+     - -2.653 dB
+     - -2.697 dB
+     - 0.044 dB
+     - within 0.25 dB
+   * - A = 16, E\ :sub:`UCI` = 240 (N = 256, K = 22, puncturing,
+       n\ :sub:`PC`\ :sup:`wm` = 1)
+     - -9.298 dB
+     - -9.312 dB
+     - 0.013 dB
+     - within 0.25 dB
+
 Reference model
 ---------------
 
@@ -1585,6 +1612,13 @@ the bit-true decoder, and ``gal_model_dpi.svh`` holds its DPI imports.
    * - ``gal_model_frozen``
      - N, and the frozen flag of each tree position, or -1 for an invalid
        job
+   * - ``gal_model_uci_decode``
+     - 1 when every segment of a UCI_DECODE job is a hit, 0 when a segment
+       is no hit, -1 for an invalid job
+   * - ``gal_model_uci_code``
+     - the segment count C, n, the rate-matching mode, and the frozen and
+       parity-check flag of each tree position of the code that the
+       segments share, or -1 for an invalid job
 
 ``gal_model_decode`` takes the channel LLR e\ :sub:`i` in the low 6 bits of
 byte i, and the job's threshold field as the descriptor carries it, so a
@@ -1597,6 +1631,15 @@ count the list steps and nodes executed, up to an early end. The
 ``class_mask`` argument is the class-enable mask of `Node classes`_, so the
 RTL of this build is matched with 0x1FF.
 
+``gal_model_uci_decode`` takes A, E\ :sub:`UCI`, L, the class-enable mask
+and the job's LLR buffer, one LLR in the low 6 bits of each byte as for
+``gal_model_decode``. Payload bit i is a\ :sub:`i` of the job, and the
+payload is 0 unless every segment is a hit. Bit r of ``segment_pass`` is set
+when segment r is a hit. ``metric0`` and ``metric1`` are the absolute
+metrics of the segments' winners, and -1 for a segment without a hit or one
+that the job does not have. ``list_steps`` and ``nodes`` are summed over the
+segments.
+
 With the environment variable ``GAL_MODEL_TRACE`` set to a file name, the
 model appends to that file one line when a decode starts, one line per list
 step and one line when it ends:
@@ -1607,6 +1650,13 @@ step and one line when it ends:
    node <i> class <c> level <t> index <phi> step <s> acc <ACC> surv <slot>:<PM>:<candidate>:<flag> ...
    end hit slot <slot> rnti <r> metric <PM + ACC>
    end miss <flagged | abandoned | no_path>
+
+An uplink decode writes the same lines for each segment, with this begin
+line, and its end line names RNTI 0:
+
+.. code-block:: text
+
+   begin uci a <A'> e <Er> n <N> pc <nPC> wm <nPCwm> list <L> class_mask <mask> nodes <count>
 
 ``<candidate>`` is the survivor's candidate index (4 times its parent slot
 plus j). ``<flag>`` is its fail flag after the step, so on the last step of a

@@ -208,6 +208,7 @@ Verification chapter (section CI time) gives the cost of each step.
 | noise-only mean decode time, model, levels 4, 8 and 16, default threshold (0x5500 at level 4, 0x5600 at 8 and 16) | at most 45% | 37.6%, 35.7% and 35.6%, counted in list steps, no false alarm in 20,000 frames per level | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.195 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
+| BLER at 1%, uplink decoding of the model against float CA-SCL L=8 with the same parity-check rule, A=400, E_UCI=1,024 (N=1,024) and A=16, E_UCI=240 (N=256, n_PC_wm = 1), 20,000 frames per point | within 0.25 dB | 0.044 dB and 0.013 dB | `model-bler-uci` |
 | encode N=1,024 single block, last payload beat to last coded bit | at most 600 cycles | 283 cycles with gal_cons, 315 with a stand-in that answers after 80 cycles | `test-enc` |
 | the same at the top level, E from 1,024 to 8,192, no memory latency | at most 600 cycles | 89 to 282 cycles | `test-top` (encode_latency) |
 | encoder output at E = 8,192 | 32 coded bits per cycle (Uplink encoder chapter) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
