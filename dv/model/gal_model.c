@@ -1209,7 +1209,7 @@ int gal_decode_core_pc(int n_log2, const uint8_t *frozen,
   decoder_t *dec;
   int count, nodes, decided, s, winner = -1, metric, n = 1 << n_log2;
 
-  if (!valid_list_size(list_size) || n_log2 < 1 ||
+  if (!valid_list_size(list_size) || n_log2 < 0 ||
       n_log2 > GAL_TREE_LOG_N_MAX)
     return -1;
   count = gal_schedule_build_pc(frozen, parity, n_log2, class_mask, records,
