@@ -160,7 +160,7 @@ static int run_uci(const options_t *opt) {
   for (x = opt->snr_start; x <= opt->snr_stop + 1e-9 && points < SNR_POINTS_MAX;
        x += opt->snr_step) {
     double sigma = sqrt(1.0 / (2.0 * pow(10.0, x / 10.0)));
-    int errors_bit = 0, errors_float = 0;
+    int errors_bit = 0, errors_float = 0, undetected = 0;
     for (frame = 0; frame < opt->frames; frame++) {
       gal_uci_job_t job;
       gal_uci_result_t result;
@@ -178,9 +178,12 @@ static int run_uci(const options_t *opt) {
         soft[i] = 2.0 * value / (sigma * sigma);
         llr[i] = (int8_t)quantize(value / sigma, opt->scale);
       }
-      if (gal_uci_decode(&job, llr, &result) != 1 ||
-          memcmp(result.payload, payload, (size_t)opt->a) != 0)
+      if (gal_uci_decode(&job, llr, &result) != 1) {
         errors_bit++;
+      } else if (memcmp(result.payload, payload, (size_t)opt->a) != 0) {
+        errors_bit++;
+        undetected++;
+      }
 
       if (!opt->run_float) continue;
       for (r = 0; r < plan.segments && float_ok; r++) {
@@ -198,8 +201,9 @@ static int run_uci(const options_t *opt) {
     snr[points] = x;
     rate_bit[points] = (double)errors_bit / opt->frames;
     rate_float[points] = (double)errors_float / opt->frames;
-    printf("snr %6.2f dB frames %d bit-true errors %5d bler %.5f", x,
-           opt->frames, errors_bit, rate_bit[points]);
+    printf("snr %6.2f dB frames %d bit-true errors %5d bler %.5f "
+           "undetected %4d",
+           x, opt->frames, errors_bit, rate_bit[points], undetected);
     if (opt->run_float)
       printf(" float errors %5d bler %.5f", errors_float, rate_float[points]);
     printf("\n");
