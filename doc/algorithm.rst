@@ -1591,6 +1591,11 @@ is in error unless every payload bit of the job is returned.
      - 0.013 dB
      - within 0.25 dB
 
+Near 1% BLER about a fifth of the bit-true errors of the A = 16 code are
+wrong payloads that pass CRC6 and the parity checks (34 of 176 at -9.25 dB).
+With CRC11 the A = 400 code has 1 such frame among its 81 errors at
+-2.5 dB and none among its 355 at -2.75 dB.
+
 Reference model
 ---------------
 
@@ -1662,6 +1667,23 @@ line, and its end line names RNTI 0:
 plus j). ``<flag>`` is its fail flag after the step, so on the last step of a
 node it includes that node's CRC update. ``ACC`` is the accumulator after the
 step's minimum subtraction.
+
+``make model-test`` checks the uplink decoding of the model in two parts.
+``gal_model_ucitest`` decodes codes of N = 16 and 32 with three
+parity-check positions against every codeword that meets the parity-check
+rule, compares the root LLRs of the 32-copy code (A = 12,
+E\ :sub:`UCI` = 8,192) with saturating sums formed in the test, builds every
+segment code that the ENCODE validity rule admits with E\ :sub:`r` up to
+1,024, and checks the schedule counts given for uplink codes. ``uci_check.py``
+decodes clean frames of the test-side encoder ``dv/py/enc_ref.py`` (py3gpp
+where it has the step) for 300 random jobs with A of 12 to 1,706, every
+mode, one and two segments and L = 1, 2, 4 and 8, and for the directed jobs
+(32 copies at saturation, A = 12 with E\ :sub:`UCI` of 20 and 21, A = 19
+with 27 and 28, the largest A and E\ :sub:`UCI`, K = E\ :sub:`r`, odd A in
+one and two segments, the two one-node roots, all-zero LLRs and L = 1). Each
+must return the exact payload with metric 0, and the model's construction
+and encoder must match the test side. A segment whose filler bit is sent as
+1, or whose LLRs are noise, must fail the job.
 
 Uplink encoding
 ---------------
