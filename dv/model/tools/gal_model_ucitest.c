@@ -294,6 +294,15 @@ static void check_counts(void) {
   CHECK(plan.code.parity[4] && plan.code.parity[8] && plan.code.parity[16],
         "a=12 e_uci=24 parity-check positions");
 
+  /* the deinterleaver example of E_r = 8 */
+  {
+    static const int16_t received[8] = {0, 4, 7, 1, 5, 2, 6, 3};
+    int16_t order[8];
+    CHECK(gal_uci_interleave_order(8, order) == 4 &&
+              memcmp(order, received, sizeof(order)) == 0,
+          "e_r=8 received order");
+  }
+
   /* the two jobs whose root is one node */
   gal_uci_plan(20, 32, &plan);
   count = gal_schedule_build_pc(plan.code.frozen, plan.code.parity,
@@ -307,8 +316,8 @@ static void check_counts(void) {
                                 records, GAL_TREE_N_MAX);
   CHECK(count == 1 && records[0].node_class == GAL_NODE_RATE1,
         "a=21 e_uci=32 root is one RATE1 node");
-  printf("schedule counts: 10 rows, the a=12 e_uci=24 example and the two "
-         "one-node roots\n");
+  printf("schedule counts: 10 rows, the a=12 e_uci=24 example, the e_r=8 "
+         "received order and the two one-node roots\n");
 }
 
 int main(int argc, char **argv) {
