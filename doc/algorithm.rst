@@ -1645,6 +1645,24 @@ metrics of the segments' winners, and -1 for a segment without a hit or one
 that the job does not have. ``list_steps`` and ``nodes`` are summed over the
 segments.
 
+``make model-test`` checks the uplink decoding of the model in two parts.
+``gal_model_ucitest`` decodes codes of N = 16 and 32 with three
+parity-check positions against every codeword that meets the parity-check
+rule, compares the root LLRs of the 32-copy code (A = 12,
+E\ :sub:`UCI` = 8,192) with saturating sums formed in the test, builds every
+segment code that the ENCODE validity rule admits with E\ :sub:`r` up to
+1,024, and checks the schedule counts given for uplink codes. ``uci_check.py``
+decodes clean frames of the test-side encoder ``dv/py/enc_ref.py`` (py3gpp
+where it has the step) for 300 random jobs with A of 12 to 1,706, every
+mode, one and two segments and L = 1, 2, 4 and 8, and for the directed jobs
+(32 copies at saturation, A = 12 with E\ :sub:`UCI` of 20 and 21, A = 19
+with 27 and 28, the largest A and E\ :sub:`UCI`, K = E\ :sub:`r`, odd A in
+one and two segments, the two one-node roots, all-zero LLRs and L = 1). A
+valid job must return the exact payload with metric 0, the jobs A = 12 with
+E\ :sub:`UCI` = 20 and A = 19 with 27 must be invalid, and the model's
+construction and encoder must match the test side. A segment whose filler bit is sent as
+1, or whose LLRs are noise, must fail the job.
+
 With the environment variable ``GAL_MODEL_TRACE`` set to a file name, the
 model appends to that file one line when a decode starts, one line per list
 step and one line when it ends:
@@ -1667,23 +1685,6 @@ line, and its end line names RNTI 0:
 plus j). ``<flag>`` is its fail flag after the step, so on the last step of a
 node it includes that node's CRC update. ``ACC`` is the accumulator after the
 step's minimum subtraction.
-
-``make model-test`` checks the uplink decoding of the model in two parts.
-``gal_model_ucitest`` decodes codes of N = 16 and 32 with three
-parity-check positions against every codeword that meets the parity-check
-rule, compares the root LLRs of the 32-copy code (A = 12,
-E\ :sub:`UCI` = 8,192) with saturating sums formed in the test, builds every
-segment code that the ENCODE validity rule admits with E\ :sub:`r` up to
-1,024, and checks the schedule counts given for uplink codes. ``uci_check.py``
-decodes clean frames of the test-side encoder ``dv/py/enc_ref.py`` (py3gpp
-where it has the step) for 300 random jobs with A of 12 to 1,706, every
-mode, one and two segments and L = 1, 2, 4 and 8, and for the directed jobs
-(32 copies at saturation, A = 12 with E\ :sub:`UCI` of 20 and 21, A = 19
-with 27 and 28, the largest A and E\ :sub:`UCI`, K = E\ :sub:`r`, odd A in
-one and two segments, the two one-node roots, all-zero LLRs and L = 1). Each
-must return the exact payload with metric 0, and the model's construction
-and encoder must match the test side. A segment whose filler bit is sent as
-1, or whose LLRs are noise, must fail the job.
 
 Uplink encoding
 ---------------
