@@ -135,6 +135,7 @@ stages still run.
 | `formal` | the SymbiYosys proofs of `dv/formal/README.md`; a proof listed in `dv/formal/known_failures.txt` is reported but does not fail the run |
 | `mutants`, `mutants-eqy` | the rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its unit's test, and the equivalence proofs of the rows that survive |
 | `model-bler`, `model-noise` | long error-rate and noise decode-time runs of the C model |
+| `model-bler-uci` | error-rate runs of the C model's uplink decoding at L = 8 against a float CA-SCL decoder at L = 8 with the same parity-check rule (`model-bler-uci-1024` for A = 400, E_UCI = 1,024 and `model-bler-uci-256` for A = 16, E_UCI = 240), not part of `test` or CI |
 | `test-top-3000` | 3,000 quantized AWGN DECODE frames, RTL against the model, about a quarter of them with the default abandonment threshold, with the frames each list engine decoded; it fails unless each list engine decoded at least a third of them |
 | `uci-cases-3000` | writes the 3,000 noisy UCI_DECODE frames of the planned `uci_awgn_3000` test and checks them against the encoder without decoding them; not part of `test` or CI |
 | `test-top-noise [NOISE_FRAMES=<n>]` | the top-level noise-time test with 200 noise frames per level unless given |
@@ -208,6 +209,7 @@ Verification chapter (section CI time) gives the cost of each step.
 | noise-only mean decode time, model, levels 4, 8 and 16, default threshold (0x5500 at level 4, 0x5600 at 8 and 16) | at most 45% | 37.6%, 35.7% and 35.6%, counted in list steps, no false alarm in 20,000 frames per level | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.195 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
+| BLER at 1%, uplink decoding of the model against float CA-SCL L=8 with the same parity-check rule, A=400, E_UCI=1,024 (N=1,024) and A=16, E_UCI=240 (N=256, n_PC_wm = 1), 20,000 frames per point | within 0.25 dB | 0.044 dB and 0.013 dB | `model-bler-uci` |
 | encode N=1,024 single block, last payload beat to last coded bit | at most 600 cycles | 283 cycles with gal_cons, 315 with a stand-in that answers after 80 cycles | `test-enc` |
 | the same at the top level, E from 1,024 to 8,192, no memory latency | at most 600 cycles | 89 to 282 cycles | `test-top` (encode_latency) |
 | encoder output at E = 8,192 | 32 coded bits per cycle (Uplink encoder chapter) | 39.3 bits per cycle on average | `test-enc` (enc_rate) |
