@@ -298,6 +298,11 @@ and `dv/formal/known_failures.txt`.
   The Verification chapter (section Uplink decoding) gives the plan of its
   tests. Of these only the case generator `dv/py/uci_cases.py` and its check
   (`test-uci-cases`, which decodes nothing) exist.
+  The bit-true C model decodes UCI_DECODE jobs (`model-test`, clean frames
+  only in CI). In it an all-zero LLR buffer passes with an all-zero payload,
+  because the uplink CRC starts at zero and has no RNTI, so an erased buffer
+  reports a result. Neither chapter says yet whether that should count as a
+  pass.
 - The noise-only decode time in a blind search sits at its 45% target at
   level 4, and `top.search_noise_time` (listed) fails there. Over 200
   hypotheses of each kind (`test-top-search-noise`) list engines 0 and 1
