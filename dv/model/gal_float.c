@@ -190,25 +190,33 @@ static void float_order(const float_decoder_t *dec, int *order) {
   }
 }
 
+/* rate recovery of e channel LLRs into the root LLRs of a code of n positions */
+static void float_recover(int mode, int n, int e, const int16_t *subblock,
+                          const double *channel, double *y, double *root) {
+  int i, m;
+
+  for (m = 0; m < n; m++) y[m] = 0.0;
+  if (mode == GAL_RM_REPETITION) {
+    for (i = 0; i < e; i++) y[i % n] += channel[i];
+  } else if (mode == GAL_RM_PUNCTURING) {
+    for (i = 0; i < e; i++) y[i + n - e] = channel[i];
+  } else {
+    for (i = 0; i < e; i++) y[i] = channel[i];
+    for (m = e; m < n; m++) y[m] = FLOAT_SHORTENED;
+  }
+  for (m = 0; m < n; m++) root[subblock[m]] = y[m];
+}
+
 int gal_float_decode(const gal_code_t *code, const double *channel_llr,
                      int list_size, int rnti_count, const uint32_t *rnti,
                      int *rnti_index, uint8_t *payload) {
   double y[GAL_N_MAX], root[GAL_N_MAX];
   float_decoder_t dec;
   float_path_t *storage;
-  int n = code->n, e = code->e, i, m, s, r;
+  int n = code->n, e = code->e, s, r;
   int order[GAL_LIST_MAX];
 
-  for (m = 0; m < n; m++) y[m] = 0.0;
-  if (code->mode == GAL_RM_REPETITION) {
-    for (i = 0; i < e; i++) y[i % n] += channel_llr[i];
-  } else if (code->mode == GAL_RM_PUNCTURING) {
-    for (i = 0; i < e; i++) y[i + n - e] = channel_llr[i];
-  } else {
-    for (i = 0; i < e; i++) y[i] = channel_llr[i];
-    for (m = e; m < n; m++) y[m] = FLOAT_SHORTENED;
-  }
-  for (m = 0; m < n; m++) root[code->subblock[m]] = y[m];
+  float_recover(code->mode, n, e, code->subblock, channel_llr, y, root);
 
   storage = (float_path_t *)calloc(2 * GAL_LIST_MAX, sizeof(float_path_t));
   if (!storage) return -1;
@@ -240,20 +248,11 @@ int gal_float_uci_decode(const gal_uci_code_t *code, const double *received,
   int order[GAL_LIST_MAX];
   float_decoder_t dec;
   float_path_t *storage;
-  int n = code->n, e = code->e, i, m, s, found = 0;
+  int n = code->n, e = code->e, i, s, found = 0;
 
   gal_uci_interleave_order(e, order_e);
   for (i = 0; i < e; i++) channel[order_e[i]] = received[i];
-  for (m = 0; m < n; m++) y[m] = 0.0;
-  if (code->mode == GAL_RM_REPETITION) {
-    for (i = 0; i < e; i++) y[i % n] += channel[i];
-  } else if (code->mode == GAL_RM_PUNCTURING) {
-    for (i = 0; i < e; i++) y[i + n - e] = channel[i];
-  } else {
-    for (i = 0; i < e; i++) y[i] = channel[i];
-    for (m = e; m < n; m++) y[m] = FLOAT_SHORTENED;
-  }
-  for (m = 0; m < n; m++) root[code->subblock[m]] = y[m];
+  float_recover(code->mode, n, e, code->subblock, channel, y, root);
 
   storage = (float_path_t *)calloc(2 * GAL_LIST_MAX, sizeof(float_path_t));
   if (!storage) return -1;

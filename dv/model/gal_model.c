@@ -122,11 +122,10 @@ static int llr_abs(int value) { return value < 0 ? -value : value; }
 
 /* code construction */
 
-int gal_model_code_params(int a, int e, int *n_log2, int *mode) {
-  int k = a + GAL_CRC_LEN;
+/* mother code length up to 2^log_n_max and rate-matching mode of a code */
+static void code_shape(int k, int e, int log_n_max, int *n_log2, int *mode) {
   int c, n1, n2, n;
 
-  if (a < 1 || a > GAL_A_MAX || e < k || e > GAL_E_MAX) return -1;
   c = ceil_log2(e);
   if (8 * e <= 9 * (1 << (c - 1)) && 16 * k < 9 * e)
     n1 = c - 1;
@@ -134,7 +133,7 @@ int gal_model_code_params(int a, int e, int *n_log2, int *mode) {
     n1 = c;
   n2 = ceil_log2(8 * k);
   n = n1 < n2 ? n1 : n2;
-  if (n > GAL_LOG_N_MAX) n = GAL_LOG_N_MAX;
+  if (n > log_n_max) n = log_n_max;
   if (n < GAL_LOG_N_MIN) n = GAL_LOG_N_MIN;
   if (n_log2) *n_log2 = n;
   if (mode) {
@@ -145,12 +144,42 @@ int gal_model_code_params(int a, int e, int *n_log2, int *mode) {
     else
       *mode = GAL_RM_SHORTENING;
   }
+}
+
+/* sub-block interleaver pattern and pre-frozen set of a code */
+static void code_prefrozen(int n, int e, int mode, int16_t *subblock,
+                           uint8_t *prefrozen) {
+  int m, i, limit;
+
+  for (m = 0; m < n; m++) {
+    int block = (32 * m) / n;
+    subblock[m] = (int16_t)(gal_subblock_pattern[block] * (n / 32) + m % (n / 32));
+  }
+
+  memset(prefrozen, 0, (size_t)n);
+  if (mode == GAL_RM_PUNCTURING) {
+    for (m = 0; m < n - e; m++) prefrozen[subblock[m]] = 1;
+    if (4 * e >= 3 * n)
+      limit = (3 * n - 2 * e + 3) / 4;
+    else
+      limit = (9 * n - 4 * e + 15) / 16;
+    for (i = 0; i < limit && i < n; i++) prefrozen[i] = 1;
+  } else if (mode == GAL_RM_SHORTENING) {
+    for (m = e; m < n; m++) prefrozen[subblock[m]] = 1;
+  }
+}
+
+int gal_model_code_params(int a, int e, int *n_log2, int *mode) {
+  int k = a + GAL_CRC_LEN;
+
+  if (a < 1 || a > GAL_A_MAX || e < k || e > GAL_E_MAX) return -1;
+  code_shape(k, e, GAL_LOG_N_MAX, n_log2, mode);
   return 0;
 }
 
 int gal_code_build(int a, int e, gal_code_t *code) {
   uint8_t prefrozen[GAL_N_MAX];
-  int n_log2, mode, n, k, m, i, count, limit;
+  int n_log2, mode, n, k, i, count;
 
   memset(code, 0, sizeof(*code));
   if (gal_model_code_params(a, e, &n_log2, &mode) != 0) return -1;
@@ -163,24 +192,7 @@ int gal_code_build(int a, int e, gal_code_t *code) {
   code->n = n;
   code->mode = mode;
 
-  for (m = 0; m < n; m++) {
-    int block = (32 * m) / n;
-    code->subblock[m] =
-        (int16_t)(gal_subblock_pattern[block] * (n / 32) + m % (n / 32));
-  }
-
-  /* pre-frozen set */
-  memset(prefrozen, 0, sizeof(prefrozen));
-  if (mode == GAL_RM_PUNCTURING) {
-    for (m = 0; m < n - e; m++) prefrozen[code->subblock[m]] = 1;
-    if (4 * e >= 3 * n)
-      limit = (3 * n - 2 * e + 3) / 4;
-    else
-      limit = (9 * n - 4 * e + 15) / 16;
-    for (i = 0; i < limit && i < n; i++) prefrozen[i] = 1;
-  } else if (mode == GAL_RM_SHORTENING) {
-    for (m = e; m < n; m++) prefrozen[code->subblock[m]] = 1;
-  }
+  code_prefrozen(n, e, mode, code->subblock, prefrozen);
 
   /* information set from the most reliable end */
   for (i = 0; i < n; i++) code->frozen[i] = 1;
@@ -1312,26 +1324,12 @@ int gal_uci_code_build(int a, int crc_len, int pc_count, int e,
   uint8_t prefrozen[GAL_TREE_N_MAX];
   int16_t chosen[GAL_TREE_N_MAX]; /* most reliable first */
   int k = a + crc_len, total = k + pc_count;
-  int c, n1, n2, n_log2, n, mode, m, i, count, limit;
+  int n_log2, n, mode, i, count;
 
   memset(code, 0, sizeof(*code));
   if (a < 1 || e < total || e > GAL_E_MAX) return -1;
-  c = ceil_log2(e);
-  if (8 * e <= 9 * (1 << (c - 1)) && 16 * k < 9 * e)
-    n1 = c - 1;
-  else
-    n1 = c;
-  n2 = ceil_log2(8 * k);
-  n_log2 = n1 < n2 ? n1 : n2;
-  if (n_log2 > GAL_TREE_LOG_N_MAX) n_log2 = GAL_TREE_LOG_N_MAX;
-  if (n_log2 < GAL_LOG_N_MIN) n_log2 = GAL_LOG_N_MIN;
+  code_shape(k, e, GAL_TREE_LOG_N_MAX, &n_log2, &mode);
   n = 1 << n_log2;
-  if (e >= n)
-    mode = GAL_RM_REPETITION;
-  else if (16 * k <= 7 * e)
-    mode = GAL_RM_PUNCTURING;
-  else
-    mode = GAL_RM_SHORTENING;
 
   code->a = a;
   code->crc_len = crc_len;
@@ -1343,23 +1341,7 @@ int gal_uci_code_build(int a, int crc_len, int pc_count, int e,
   code->n = n;
   code->mode = mode;
 
-  for (m = 0; m < n; m++) {
-    int block = (32 * m) / n;
-    code->subblock[m] =
-        (int16_t)(gal_subblock_pattern[block] * (n / 32) + m % (n / 32));
-  }
-
-  memset(prefrozen, 0, sizeof(prefrozen));
-  if (mode == GAL_RM_PUNCTURING) {
-    for (m = 0; m < n - e; m++) prefrozen[code->subblock[m]] = 1;
-    if (4 * e >= 3 * n)
-      limit = (3 * n - 2 * e + 3) / 4;
-    else
-      limit = (9 * n - 4 * e + 15) / 16;
-    for (i = 0; i < limit && i < n; i++) prefrozen[i] = 1;
-  } else if (mode == GAL_RM_SHORTENING) {
-    for (m = e; m < n; m++) prefrozen[code->subblock[m]] = 1;
-  }
+  code_prefrozen(n, e, mode, code->subblock, prefrozen);
 
   /* information set, data and parity-check positions */
   count = 0;
