@@ -169,6 +169,22 @@ static void code_prefrozen(int n, int e, int mode, int16_t *subblock,
   }
 }
 
+/* bit selection of e coded bits from the sub-block interleaved codeword */
+static void select_bits(int mode, int n, int e, const int16_t *subblock,
+                        const uint8_t *x, uint8_t *out) {
+  int i, m;
+
+  for (i = 0; i < e; i++) {
+    if (mode == GAL_RM_REPETITION)
+      m = i % n;
+    else if (mode == GAL_RM_PUNCTURING)
+      m = i + n - e;
+    else
+      m = i;
+    out[i] = x[subblock[m]];
+  }
+}
+
 int gal_model_code_params(int a, int e, int *n_log2, int *mode) {
   int k = a + GAL_CRC_LEN;
 
@@ -280,16 +296,7 @@ int gal_encode(const gal_code_t *code, const uint8_t *payload, uint32_t rnti,
   memset(x, 0, sizeof(x));
   for (i = 0; i < code->k; i++) x[code->info_pos[i]] = c[code->interleave[i]];
   transform_bits(x, n);
-  for (i = 0; i < code->e; i++) {
-    int m;
-    if (code->mode == GAL_RM_REPETITION)
-      m = i % n;
-    else if (code->mode == GAL_RM_PUNCTURING)
-      m = i + n - code->e;
-    else
-      m = i;
-    coded[i] = x[code->subblock[m]];
-  }
+  select_bits(code->mode, n, code->e, code->subblock, x, coded);
   return 0;
 }
 
@@ -1432,16 +1439,7 @@ int gal_uci_segment_encode(const gal_uci_code_t *code, const uint8_t *bits,
   }
   transform_bits(x, n);
 
-  for (i = 0; i < code->e; i++) {
-    int m;
-    if (code->mode == GAL_RM_REPETITION)
-      m = i % n;
-    else if (code->mode == GAL_RM_PUNCTURING)
-      m = i + n - code->e;
-    else
-      m = i;
-    selected[i] = x[code->subblock[m]];
-  }
+  select_bits(code->mode, n, code->e, code->subblock, x, selected);
   gal_uci_interleave_order(code->e, order);
   for (i = 0; i < code->e; i++) coded[i] = selected[order[i]];
   return 0;
