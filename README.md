@@ -173,6 +173,15 @@ and 2,505 s, lint 575 s and 316 s, formal 579 s and 678 s, mutants 512 s
 and 1,365 s, elab 408 s and 218 s, mutants-eqy 117 s and 142 s, and
 coverage 4 s and 4 s.
 
+The uplink work after it (the specification of UCI_DECODE, the C model's
+uplink decoding, the build `basestation`, the channel deinterleaver and the
+uplink case generator), in commit 0fb55cf, passed `.ci/run` in 1,024 s on
+eight cores (empty HOME, fresh clone), with about 5,590 s of processor time:
+test 651 passed and 0 failed with the same two listed, coverage passed,
+formal 32 of 32, mutants-eqy 6 of 6 and mutants 36 killed of 42 with the
+other 6 proved equivalent. Lint, now with the build `basestation`, took
+708 s. That tree has not been run on two cores.
+
 On two cores (`taskset -c 0,1` and `JOBS=2`, fresh clone of eb21e2b, empty
 HOME, the other six cores running builds and unit tests of other work)
 `.ci/run` passed in 2,732 s (46 minutes) with about 5,320 s of processor
