@@ -9,6 +9,9 @@ if { ![file exists $spef] } {
 }
 read_spef $spef
 
+# the release of rst_n is timed like data, from the input delay of syn/constraint.sdc
+set sta_recovery_removal_checks_enabled 1
+
 # written under a temporary name, so a run that stops part way leaves no report
 set report_path $::env(REPORTS_DIR)/pnr_corners.rpt
 file delete -force $report_path
@@ -19,6 +22,15 @@ foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
       -sort_by_slack]
+    if { ![llength $paths] } {
+      error "no $check path at corner $corner"
+    }
+    set slack [get_property [lindex $paths 0] slack]
+    puts $report [format "slack %s %s %.1f" $check $corner $slack]
+  }
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -path_group asynchronous \
+      -group_path_count 1 -sort_by_slack]
     if { ![llength $paths] } {
       error "no $check path at corner $corner"
     }

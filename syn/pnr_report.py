@@ -6,7 +6,7 @@ import re
 import sys
 from pathlib import Path
 
-CORNER_LINE = re.compile(r"slack (setup|hold) (\w+) (-?\d+(?:\.\d+)?)$")
+CORNER_LINE = re.compile(r"slack (setup|hold|recovery|removal) (\w+) (-?\d+(?:\.\d+)?)$")
 VALUE_LINE = re.compile(r"(unrouted_nets|cells|macros|core_area|utilization) (\d+(?:\.\d+)?)$")
 ELAPSED_LINE = re.compile(
     r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .*Peak memory: (\d+)KB\.")
@@ -41,7 +41,8 @@ def corner_figures(text, path):
     for key in ("unrouted_nets", "cells", "macros", "core_area", "utilization"):
         if key not in values:
             raise ReportError(f"{path}: no {key} line")
-    for key in (("setup", "WC"), ("setup", "BC"), ("hold", "WC"), ("hold", "BC")):
+    for key in [(check, corner) for check in ("setup", "hold", "recovery", "removal")
+                for corner in ("WC", "BC")]:
         if key not in slack:
             raise ReportError(f"{path}: no {key[0]} slack at {key[1]}")
     return slack, values
@@ -102,6 +103,8 @@ def main():
         args.unit,
         f"{slack[('setup', 'WC')]:+.0f} / {slack[('setup', 'BC')]:+.0f} ps",
         f"{slack[('hold', 'WC')]:+.0f} / {slack[('hold', 'BC')]:+.0f} ps",
+        f"{slack[('recovery', 'WC')]:+.0f} / {slack[('recovery', 'BC')]:+.0f} ps",
+        f"{slack[('removal', 'WC')]:+.0f} / {slack[('removal', 'BC')]:+.0f} ps",
         str(drc),
         f"{int(values['unrouted_nets'])}",
         cells,
