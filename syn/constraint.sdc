@@ -2,11 +2,12 @@ set clk_period 1667
 
 # unit port budgets. the driving unit meets output_max and the receiving unit input_max, and the
 # two add up to the period. the receiving unit counts on input_min after the edge, which the
-# driving unit provides through an output_min of the same size with the sign turned
-set input_max 834
-set output_max 833
+# driving unit provides through an output_min of the same size with the sign turned. most
+# outputs leave a register, so the receiving unit gets the larger share
+set input_max 600
+set output_max [expr { $clk_period - $input_max }]
 set input_min 50
-set output_min -50
+set output_min [expr { -$input_min }]
 
 # the rst_n of a unit is core_rst_n from the second flop of gal_rst_sync, so its rise is
 # launched by a clock edge and carried to the unit's reset pins by gal_top's reset buffers
@@ -26,7 +27,65 @@ set_input_delay -min $input_min -clock clk -reference_pin $clock_reference $data
 set_output_delay -max $output_max -clock clk -reference_pin $clock_reference [all_outputs]
 set_output_delay -min $output_min -clock clk -reference_pin $clock_reference [all_outputs]
 
-if { [current_design] eq "gal_top" } {
+# connections split otherwise, as driving unit, receiving unit, ports and the receiving unit's
+# share. gal_tree passes crc_tree_stop and crc_tree_room on to tree_node_go, and gal_enc_load
+# answers rd_seg and rd_index on rd_data, in the same cycle, so each of these units keeps room
+# between its own two budgets. gal_srch decodes the buffer field of a verdict, its top bit,
+# deeper than the rest, which gal_crc drives late
+set port_shares {
+  gal_crc gal_tree {crc_tree_stop crc_tree_room} 400
+  gal_tree gal_node {tree_node_go} 800
+  gal_enc_asm gal_enc_load {rd_seg rd_index} 400
+  gal_enc_load gal_enc_asm {rd_data} 934
+  gal_crc gal_srch {crc_srch_verdict} 1000
+}
+
+proc port_bits { name } {
+  set bits {}
+  foreach port [get_ports -quiet "$name*"] {
+    if { [regexp [format {^%s(\[[0-9]+\])?$} $name] [get_full_name $port]] } {
+      lappend bits $port
+    }
+  }
+  return $bits
+}
+
+proc verdict_buffer_bits { } {
+  set bits [port_bits crc_srch_verdict]
+  set engines [llength [port_bits crc_srch_verdict_valid]]
+  if { [llength $bits] < 2 || !$engines } {
+    return {}
+  }
+  set width [expr { [llength $bits] / $engines }]
+  set buffer_bits {}
+  foreach port $bits {
+    regexp {\[([0-9]+)\]$} [get_full_name $port] -> index
+    if { $index % $width == $width - 1 } {
+      lappend buffer_bits $port
+    }
+  }
+  return $buffer_bits
+}
+
+set design [current_design]
+foreach { driver receiver names share } $port_shares {
+  foreach name $names {
+    if { $design eq $receiver } {
+      set_input_delay -max $share -clock clk -reference_pin $clock_reference [port_bits $name]
+    } elseif { $design eq $driver } {
+      set_output_delay -max [expr { $clk_period - $share }] -clock clk \
+        -reference_pin $clock_reference [port_bits $name]
+    }
+  }
+}
+set buffer_bits [verdict_buffer_bits]
+if { [llength $buffer_bits] && $design eq "gal_srch" } {
+  set_input_delay -max $input_max -clock clk -reference_pin $clock_reference $buffer_bits
+} elseif { [llength $buffer_bits] && $design eq "gal_crc" } {
+  set_output_delay -max $output_max -clock clk -reference_pin $clock_reference $buffer_bits
+}
+
+if { $design eq "gal_top" } {
   # the board reset is asynchronous and meets only the clear pins of gal_rst_sync, whose
   # second flop launches the release that every unit's recovery and removal checks time
   set_false_path -from [get_ports rst_n]
