@@ -4,11 +4,63 @@ Layout
 Each unit is laid out on its own by the stock OpenROAD flow on ASAP7 at one
 clock of 1,667 ps, from the shared config ``syn/config.mk`` and the shared SDC
 ``syn/constraint.sdc``. Timing is checked at the slow (WC) and fast (BC)
-corners. Every data port has a maximum delay of 500 ps and a minimum delay of
-50 ps, referred to the clock pin of a register of the unit, because the units
-on both sides of a port hang on one balanced clock tree. ``rst_n`` is a false
-path, as it is asserted asynchronously and released through the synchronizer
-in gal_top.
+corners. Port delays are referred to the clock pin of a register of the unit,
+because the units on both sides of a port hang on one balanced clock tree.
+
+A port between two units is budgeted once for both of them. The driving unit
+meets a maximum output delay and the receiving unit a maximum input delay, and
+the two add up to the period, so a path that uses the budget of both sides
+still fits in one cycle. The receiving unit may count on a minimum input delay
+of 50 ps, and the driving unit must provide it through a minimum output delay
+of -50 ps. Most unit outputs leave a register, so by default the receiving
+unit gets the larger share of the cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum input delay
+     - Maximum output delay
+     - Reason
+   * - every data port not named below
+     - 600 ps
+     - 1,067 ps
+     - default split
+   * - ``crc_tree_stop``, ``crc_tree_room`` (gal_crc to gal_tree)
+     - 400 ps
+     - 1,267 ps
+     - gal_tree passes them on to ``tree_node_go`` in the same cycle
+   * - ``tree_node_go`` (gal_tree to gal_node)
+     - 800 ps
+     - 867 ps
+     - as above, which leaves gal_tree 400 ps for its own part
+   * - ``rd_seg``, ``rd_index`` (gal_enc_asm to gal_enc_load)
+     - 400 ps
+     - 1,267 ps
+     - gal_enc_load answers them on ``rd_data`` in the same cycle
+   * - ``rd_data`` (gal_enc_load to gal_enc_asm)
+     - 934 ps
+     - 733 ps
+     - as above, which leaves gal_enc_load 333 ps for its own part
+   * - ``crc_srch_verdict`` (gal_crc to gal_srch), all bits but the buffer field
+     - 1,000 ps
+     - 667 ps
+     - gal_crc forms the payload and metric bits late, and gal_srch uses
+       them shallowly
+   * - the buffer field of ``crc_srch_verdict`` (its top bit for each list
+       engine)
+     - 600 ps
+     - 1,067 ps
+     - gal_srch selects the pair from it
+
+The rst_n of a unit is core_rst_n, driven by the second flop of
+gal_rst_sync in gal_top. It falls asynchronously and rises on a clock edge,
+so its rise is timed like data. It has a maximum input delay of 500 ps and a
+minimum input delay of 50 ps, and every layout run checks recovery and
+removal at every reset pin of the unit at both corners. gal_top's own reset
+buffers must deliver the rise to each unit's rst_n within these limits. The
+only timing exception is a false path from gal_top's rst_n port, which meets
+only the clear pins of gal_rst_sync.
 
 Targets
 -------
@@ -31,14 +83,15 @@ Targets
        section Gate level)
 
 After the flow, ``syn/pnr_corners.tcl`` loads the final database with the
-flow's own extracted parasitics and writes the worst setup and hold slack at
-each corner, the nets of two or more pins with no wire, the cells (fillers,
+flow's own extracted parasitics and writes the worst setup, hold, recovery and
+removal slack at each corner, the nets of two or more pins with no wire, the cells (fillers,
 decaps and taps excluded), the macros, the core area and the utilization.
 ``syn/pnr_report.py`` prints the row from that report, the router's DRC report
 and the stage logs. Run time is the sum of the stage logs' elapsed times, and
 memory is the largest peak of any stage. The script exits non-zero on a
-missing report, an unparsed line, a router DRC violation, an unrouted net or a
-negative slack at either corner.
+missing report, an unparsed line, a router DRC violation, an unrouted net, a
+corner with no recovery or removal path, or a negative slack at either
+corner.
 
 Unit settings
 -------------
