@@ -376,10 +376,15 @@ RING_HEAD.
 The block fetches one descriptor at a time. In each cycle in which no
 descriptor is being read or checked, it picks the lowest-numbered ring that is
 enabled, not aborting, not empty and not holding a descriptor, and reads the
-descriptor at RING_HEAD as one 64-byte read. RING_HEAD advances by one when
-the last beat of that read has arrived. Software can reuse an entry as soon
-as RING_HEAD has passed it. The descriptor is then checked and placed in
-the ring's holding slot. Each ring has one holding slot.
+descriptor at RING_HEAD as one 64-byte read. A descriptor read is in flight
+from the cycle its fetch is chosen, and its read address can reach the AXI4
+read channel some cycles later, also after an abort of the ring has taken
+effect. RING_HEAD advances by one at the fourth clock edge after the one at
+which the last beat of that read is accepted on the read channel, or as late
+as the sixteenth while the read buffer also serves other read streams.
+Software can reuse an entry as soon as RING_HEAD has passed it. The
+descriptor is then checked and placed in the ring's holding slot. Each ring
+has one holding slot.
 
 A descriptor whose read returned an error response on any beat completes with
 STATUS_DESC_FETCH. A malformed descriptor completes with STATUS_BAD_DESC.
@@ -918,7 +923,7 @@ which the job was first offered to the engine to the edge at which its record
 entered the completion queue. That queueing is one cycle after the engine's
 done was accepted, or later when another completion was queued in that
 cycle. For a descriptor that never reached an engine the count starts at the
-edge at which its read was requested. A descriptor aborted before it was read
+edge at which its fetch was chosen. A descriptor aborted before it was read
 reports 0.
 
 Statuses
@@ -968,7 +973,8 @@ the ring fetches nothing and dispatches nothing until the abort ends, and:
   ends and it has been checked.
 * Every further descriptor from RING_HEAD up to the abort tail completes with
   STATUS_ABORTED without being read, in ring order, with tag 0 and cycles 0.
-  RING_HEAD advances over each of them.
+  RING_HEAD advances over each of them as its completion is queued, which
+  can be before the record is written.
 
 hit_count of an aborted job counts the hit records that it wrote before the
 abort took effect. The abort ends, and ABORT and ABORTING read 0 again, once
