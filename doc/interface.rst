@@ -1034,7 +1034,7 @@ Error handling
 
 SLVERR and DECERR are treated alike. A job whose completion write fails
 still gets exactly one completion, the one that is written again. A decoder
-job that an abort reaches before its completion is written completes with
+job that an abort reaches before the decoder returns its done completes with
 STATUS_ABORTED, even when an error response has already stopped it.
 
 When a read of a SEARCH job gets an error response, the job stops as
