@@ -1146,10 +1146,11 @@ outcome is as follows.
    * - CPL_SIZE or CPL_BASE written while STATUS.IDLE is 0
      - SLVERR, nothing changed
    * - AW and W of one register write arrive in different cycles
-     - Either order is accepted. The write takes effect when both have
-       arrived.
+     - Either order is accepted. The write takes effect at the clock edge at
+       which its write response becomes valid.
    * - A register read and a register write in one cycle
-     - The read returns the value from before the write
+     - A read whose address is taken at or before the edge at which the
+       write takes effect returns the value from before the write
    * - The verdicts of both segments of a UCI_DECODE arrive in one cycle,
        one from each list engine
      - Both are taken and committed in segment order, and the result is
