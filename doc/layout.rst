@@ -152,7 +152,9 @@ bits than its N. At full size that is the eight beats of the product.
 
 The RAM wrappers ``gal_ram_1r1w`` and ``gal_ram_sp`` map an array of more
 than 4,096 bits to macros in the ASAP7 build and build a smaller one from
-flip-flops. The define ``GAL_MACRO_BITS_MIN`` lowers that limit for a build
+flip-flops. Both return the word read on the clock edge after the read and
+hold it until the next read, and a write of ``gal_ram_sp`` leaves its read
+data unchanged. The define ``GAL_MACRO_BITS_MIN`` lowers that limit for a build
 whose memories shrink below it. ``enc-n128`` sets it to 1,024, which keeps
 gal_cons's schedule RAM (two buffers of 64 records of 14 bits) on a
 ``fakeregfile_128x64`` macro as at full size. No other memory of gal_cons or
