@@ -19,7 +19,8 @@ at the build `top-small` with two list engines. The front-end budget misses
 its target on one hypothesis at level 4 in both builds and one at level 16
 at two list engines, and the noise-only decode time in a blind search sits
 at its 45% target at level 4 and misses it by 0.2 to 0.3 points on list
-engine 1 (see the known issues).
+engine 1. The engine period of a list engine alone misses the same target
+at E = 432 (see the known issues).
 
 ```
                  AXI4-Lite                                    irq
@@ -214,7 +215,7 @@ Verification chapter (section CI time) gives the cost of each step.
 | schedule build of gal_cons, taken to built | at most 40 cycles for a code of N = 512, builds taken at least one every 24 cycles | 23 cycles for the benchmark code, at most 33 over all 29,928 codes of N = 512 with a frozen set of their own, built back to back and each checked against the model, taken 17 to 22 cycles apart. A build of the code that its pair holds: 2 cycles | `test-cons` |
 | noise-only mean decode time, single DECODE jobs, RTL, A=40, L=8, default threshold for noise and full decodes, LLRs resident to verdict | at most 45% of a full decode | 41.0%, 38.7% and 40.6% at E = 432, 864 and 1,728 over 200 noise frames per level (an earlier tree of the two-engine design), no false hit | `test-top-noise` |
 | the same, short run in CI | at most 45% | 40.7%, 39.9% and 40.4% at E = 432, 864 and 1,728 over 24 frames, against full decodes of 386.8, 380.0 and 369.0 cycles, the same in both builds | `test-top` (noise_time) |
-| the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 45.9%, 45.0% and 37.5% (seed 1), 48.0%, 43.8% and 38.8% (seed 2), 40 frames each, against a full decode of 367 cycles | `test-engine` (noise) |
+| the same, list engine alone, engine period with the starts back to back (start to the next start) | at most 45% | 45.9% (fail), 45.0% and 37.5% (seed 1), 48.0% (fail), 43.8% and 38.8% (seed 2), 40 frames each, against a full decode of 367 cycles | `test-engine` (noise) |
 | noise-only mean decode time, model, levels 4, 8 and 16, default threshold (0x5500 at level 4, 0x5600 at 8 and 16) | at most 45% | 37.6%, 35.7% and 35.6%, counted in list steps, no false alarm in 20,000 frames per level | `model-noise MODEL_NOISE_FRAMES=20000` |
 | BLER at 1%, N=512/K=64, default threshold, against float CA-SCL L=8 | within 0.25 dB | 0.195 dB (level 4), 0.203 dB (level 8), 0.213 dB (level 16) | `model-bler` |
 | BLER at 1%, N=128/K=40 | within 0.25 dB | 0.026 dB | `model-bler` |
@@ -330,6 +331,14 @@ and `dv/formal/known_failures.txt`.
   level 16 a noise decode is often shorter than the next gather (at least
   108 beats for E = 1,728), so both list engines wait for the shared front
   end after most noise ends there, which is not counted.
+- The noise-only decode time of the list engine alone, as an engine period
+  with the starts back to back (start to the next start), misses its 45%
+  target at E = 432 with 45.9% (seed 1) and 48.0% (seed 2) over 40 frames
+  each, against a full decode of 367 cycles (`test-engine` (noise)). At
+  E = 864 it gives 45.0% and 43.8%, and at E = 1,728 37.5% and 38.8%. The
+  test gives every code the repetition-mode default 0x5600, so its E = 432
+  decodes run at a higher threshold than the punctured default 0x5500. It
+  prints these figures and checks no bound, so `test-engine` passes.
 - `top.front_end_time` (listed) misses its budget of the gather's beats plus
   40 cycles, from the cycle gal_dma takes the hypothesis's gather request to
   its pair loaded, on one hypothesis at level 4 and one at level 16 in the
