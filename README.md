@@ -250,12 +250,19 @@ stage.
 
 `make pnr UNIT=<module>` takes one unit through the stock OpenROAD flow on
 ASAP7 at 1,667 ps from the one config `syn/config.mk` and the one SDC
-`syn/constraint.sdc`, at the slow (WC) and fast (BC) corners. The SDC gives
-every data port a maximum delay of 500 ps and a minimum delay of 50 ps,
-referred to the clock pin of a register of the unit, because the units on
-both sides of a port hang on the same clock tree. `syn/pnr_report.py` prints
-a unit's row and fails on a missing report, an unparsed line, a DRC
-violation, an unrouted net or a negative slack. Units past 40,000 cells at
+`syn/constraint.sdc`, at the slow (WC) and fast (BC) corners. The SDC
+splits the cycle at every port between the two units that it joins, so that
+the maximum output delay of the driving unit and the maximum input delay of
+the receiving unit add up to the period (600 ps in and 1,067 ps out by
+default, with other shares at the few ports that a unit passes on in the
+same cycle), and the receiving unit's minimum input delay of 50 ps is the
+driving unit's minimum output delay of -50 ps. Each unit's rst_n, the
+release from gal_top's reset synchronizer, has input delays of 50 to 500 ps
+and is checked for recovery and removal. Delays are referred to the clock
+pin of a register of the unit, because the units on both sides of a port
+hang on the same clock tree. `syn/pnr_report.py` prints a unit's row and
+fails on a missing report, an unparsed line, a DRC violation, an unrouted
+net, a corner without a recovery or removal path or a negative slack. Units past 40,000 cells at
 full size are laid out at a layout build, a named set of defines in
 `syn/builds.mk` that lowers the base sizes of `rtl/gal_pkg.sv`, from which
 every width and table is derived. gal_enc has no build under 40,000 cells
