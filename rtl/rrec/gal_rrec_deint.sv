@@ -135,8 +135,9 @@ module gal_rrec_deint #(
 
   logic [CountW-1:0] rd_count;
   logic [SideW-1:0] rd_left;
+  logic [CountW-1:0] rd_want;
+  logic [OutHeldW-1:0] rd_room;
   logic rd_row_end;
-  logic rd_credit;
   logic [OutHeldW-1:0] out_held;
   logic [Lanes-1:0][LlrW-1:0] out_front;
   logic [CountW-1:0] out_pop;
@@ -333,12 +334,17 @@ module gal_rrec_deint #(
   end
 
   // row walk
-  assign rd_left   = rd_len_q - rd_col_q;
-  assign rd_credit = reserved_q - OutHeldW'(out_pop) + OutHeldW'(Lanes) <= OutHeldW'(OutSlots);
+  assign rd_left = rd_len_q - rd_col_q;
+  assign rd_want = (rd_left < SideW'(Lanes)) ? CountW'(rd_left) : CountW'(Lanes);
+
+  // a read takes what fits in the output window rather than wait for room for a whole group.
+  // after a row that ends off a group boundary the window keeps a part beat, and four whole
+  // groups in flight, which the read-out needs at full rate, no longer fit beside it
+  assign rd_room = OutHeldW'(OutSlots) - reserved_q + OutHeldW'(out_pop);
   always_comb begin
     rd_count = '0;
-    if (rd_walk_q && rd_credit) begin
-      rd_count = (rd_left < SideW'(Lanes)) ? CountW'(rd_left) : CountW'(Lanes);
+    if (rd_walk_q) begin
+      rd_count = (OutHeldW'(rd_want) <= rd_room) ? rd_want : CountW'(rd_room);
     end
   end
 
