@@ -2073,48 +2073,122 @@ j < j\ :sub:`0`, and min(T - j, i\ :sub:`0`) otherwise.
    * - ``out_valid``, ``out_ready``, ``out_llr``, ``out_count``,
        ``out_last``, ``out_err``
      - deinterleaved stream in the format of the gather stream, 16 LLRs a
-       beat but for the last, with the error flag of any received beat
+       beat but for the last. ``out_err`` is 1 on every beat of a segment
+       whose received beats include one with ``in_err``.
 
 The walk of the columns starts once both searches are done, and up to two
 received beats wait in the meantime. The read-out starts 4 cycles after the
-last column is written and keeps up to four beats in flight, so it returns
-16 LLRs a cycle between row ends while the output is taken. The memory holds
-one segment, and the next request is taken after the last beat of the
-read-out.
+last column is written. A read takes up to 16 LLRs of one row and reaches
+the output window 4 cycles later. The window has 64 slots, and a read is
+issued only for the LLRs that fit in the slots not yet held or in flight,
+counting the beat that leaves in the same cycle. Four whole reads in flight
+fill the window, so the read-out returns 16 LLRs a cycle between row ends
+while the output is taken. A row that ends off a multiple of 16 leaves part
+of a beat in the window, and the read that follows is then cut short to the
+room beside it, which puts the reads back in step with the output beats.
+The memory holds one segment, and the next request is taken after the last
+beat of the read-out.
 
-.. list-table:: Front end of one segment, from the first received beat taken to the last beat out, with no backpressure (``make test-rrec-deint``)
+.. list-table:: Front end of one segment with its first LLR in lane 0, no input gaps and no backpressure (``make test-rrec-deint``)
    :header-rows: 1
 
    * - E
      - T
      - Beats
-     - Cycles
-     - Budget 2 x beats + 2T + 40
-     - Boundary stalls
+     - Received (cycles)
+     - Received stalls
+     - Column boundaries
+     - Read-out (cycles)
+     - Read-out limit
+     - Read-out stalls
+     - Row boundaries
+     - Front end (cycles)
+     - Budget
+   * - 100
+     - 14
+     - 7
+     - 24
+     - 3
+     - 12
+     - 11
+     - 21
+     - 4
+     - 11
+     - 48
+     - 82
+   * - 500
+     - 32
+     - 32
+     - 58
+     - 13
+     - 29
+     - 45
+     - 64
+     - 13
+     - 23
+     - 115
+     - 168
    * - 1,024
      - 45
      - 64
-     - 203
-     - 258
+     - 95
+     - 18
      - 42
+     - 86
+     - 109
+     - 22
+     - 38
+     - 195
+     - 258
+   * - 2,000
+     - 63
+     - 125
+     - 164
+     - 26
+     - 60
+     - 164
+     - 188
+     - 39
+     - 55
+     - 342
+     - 416
    * - 4,096
      - 91
      - 256
-     - 675
+     - 303
+     - 34
+     - 86
+     - 317
+     - 347
+     - 61
+     - 74
+     - 634
      - 734
-     - 77
    * - 8,192
      - 128
      - 512
-     - 1,304
+     - 584
+     - 59
+     - 120
+     - 609
+     - 640
+     - 97
+     - 110
+     - 1,207
      - 1,320
-     - 118
 
-The budget of a segment's front end also covers the rest of gal_rrec's fill
-behind the deinterleaver, which the table leaves out. A first beat that
-starts mid-beat adds one beat to the budget and no cycle. Over every length
-of the test the smallest margin is 14 cycles, at E = 8,128. The boundary
-stalls are the write and read cycles beyond 2 x ceil(E / 16).
+The received span runs from the first received beat taken to the last, and
+its stalls are the cycles in it in which ``in_ready`` is low, leaving out the
+wait for the two searches. The read-out runs from the first beat out to the last, and
+its stalls are the cycles in it without a beat. Its limit is
+ceil(E / 16) + T. A boundary is counted when a column or row starts strictly
+inside an aligned group of 16 LLRs, in received order for the columns and in
+row order for the rows. The front end runs from the first received beat
+taken to the last beat out, and its budget is 2 x beats + 2T + 40. The
+budget also covers the rest of gal_rrec's fill behind the deinterleaver,
+which the table leaves out. A first beat that starts mid-beat adds one beat
+to the budget and no cycle. Over every length of the test the smallest
+margin is 20 cycles, at E = 1.
 
 Uplink verdict and payload
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
