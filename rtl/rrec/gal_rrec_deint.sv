@@ -136,7 +136,12 @@ module gal_rrec_deint #(
   logic [CountW-1:0] rd_count;
   logic [SideW-1:0] rd_left;
   logic [CountW-1:0] rd_want;
-  logic [OutHeldW-1:0] rd_room;
+  logic [OutHeldW-1:0] rd_room_kept;
+  logic [OutHeldW-1:0] rd_room_taken;
+  logic [CountW-1:0] rd_fit_kept;
+  logic [CountW-1:0] rd_fit_taken;
+  logic rd_end_kept;
+  logic rd_end_taken;
   logic rd_row_end;
   logic [OutHeldW-1:0] out_held;
   logic [Lanes-1:0][LlrW-1:0] out_front;
@@ -340,15 +345,16 @@ module gal_rrec_deint #(
   // a read takes what fits in the output window rather than wait for room for a whole group.
   // after a row that ends off a group boundary the window keeps a part beat, and four whole
   // groups in flight, which the read-out needs at full rate, no longer fit beside it
-  assign rd_room = OutHeldW'(OutSlots) - reserved_q + OutHeldW'(out_pop);
-  always_comb begin
-    rd_count = '0;
-    if (rd_walk_q) begin
-      rd_count = (OutHeldW'(rd_want) <= rd_room) ? rd_want : CountW'(rd_room);
-    end
-  end
+  assign rd_room_kept = OutHeldW'(OutSlots) - reserved_q;
+  assign rd_room_taken = rd_room_kept + OutHeldW'(out_count);
+  assign rd_fit_kept = (OutHeldW'(rd_want) <= rd_room_kept) ? rd_want : CountW'(rd_room_kept);
+  assign rd_fit_taken = (OutHeldW'(rd_want) <= rd_room_taken) ? rd_want : CountW'(rd_room_taken);
+  assign rd_end_kept = (rd_fit_kept != '0) && (SideW'(rd_fit_kept) == rd_left);
+  assign rd_end_taken = (rd_fit_taken != '0) && (SideW'(rd_fit_taken) == rd_left);
 
-  assign rd_row_end = (rd_count != '0) && (SideW'(rd_count) == rd_left);
+  // out_ready arrives late in the cycle, so it only selects between counts from registers
+  assign rd_count = !rd_walk_q ? '0 : out_take ? rd_fit_taken : rd_fit_kept;
+  assign rd_row_end = rd_walk_q && (out_take ? rd_end_taken : rd_end_kept);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
