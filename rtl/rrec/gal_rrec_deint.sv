@@ -278,7 +278,10 @@ module gal_rrec_deint #(
     end
   end
 
-  assign in_ready = !in_done_q && (in_held - InHeldW'(wr_count) <= InHeldW'(Lanes));
+  // the test in_held - wr_count <= Lanes, written without wr_count so that in_ready meets its
+  // output budget. with more than Lanes held, wr_count is the smaller of Lanes and wr_left
+  assign in_ready = !in_done_q && ((in_held <= InHeldW'(Lanes))
+      || (wr_walk_q && wr_left >= SideW'(in_held) - SideW'(Lanes)));
 
   gal_rrec_deint_window #(
       .Lanes(Lanes),
