@@ -293,6 +293,7 @@ module gal_rrec_deint #(
       .push_valid(in_take),
       .push_count(in_lanes),
       .push_llr  (in_aligned),
+      .pop_valid (wr_count != '0),
       .pop_count (wr_count),
       .held      (in_held),
       .front     (in_front)
@@ -422,7 +423,8 @@ module gal_rrec_deint #(
       .push_valid(rd_valid),
       .push_count(rd_lanes),
       .push_llr  (rd_llr),
-      .pop_count (out_pop),
+      .pop_valid (out_take),
+      .pop_count (out_count),
       .held      (out_held),
       .front     (out_front)
   );

@@ -12,6 +12,7 @@ module gal_rrec_deint_window #(
     input logic [CountW-1:0]           push_count,
     input logic [ Lanes-1:0][LlrW-1:0] push_llr,
 
+    input logic              pop_valid,
     input logic [CountW-1:0] pop_count,
 
     output logic [HeldW-1:0]           held,
@@ -27,11 +28,12 @@ module gal_rrec_deint_window #(
   logic [Slots-1:0][LlrW-1:0] llr_next;
   logic update;
 
-  assign kept = held_q - HeldW'(pop_count);
-  assign update = push_valid || (pop_count != '0);
+  // pop_valid can come late from a port, so it selects after the subtraction and the shift
+  assign kept = pop_valid ? held_q - HeldW'(pop_count) : held_q;
+  assign update = push_valid || (pop_valid && pop_count != '0);
 
   // drop the popped lanes, then place the pushed lanes after the kept ones
-  assign shifted = llr_q >> (LlrW * int'(pop_count));
+  assign shifted = pop_valid ? llr_q >> (LlrW * int'(pop_count)) : llr_q;
   assign appended = {{(Slots - Lanes) {LlrW'(0)}}, push_llr} << (LlrW * int'(kept));
 
   always_comb begin
