@@ -265,10 +265,12 @@ Channel deinterleaver
 
 ``gal_rrec_deint``, the channel deinterleaver of uplink segments (Decoder
 algorithm chapter, section Deinterleaver staging memory), was synthesized
-alone by ``make synth SYNTH_TOP=gal_rrec_deint NUM_CORES=2`` from the RTL of
-93483c1, at the full size of 8,192 LLRs. Later commits changed only the
-layout of its source lines. It is not yet instantiated in gal_rrec, so
-the gal_rrec rows of this chapter do not contain it.
+alone by ``SYNTH_STAGES=0 make synth SYNTH_TOP=gal_rrec_deint NUM_CORES=2``
+from the RTL of 4849a2d, at the full size of 8,192 LLRs. Unlike the other
+units of this chapter it was timed with the unit port budgets that
+``syn/constraint.sdc`` now gives, 834 ps for an input and 833 ps for an
+output. It is not yet instantiated in gal_rrec, so the gal_rrec rows of this
+chapter do not contain it.
 
 .. list-table::
    :header-rows: 1
@@ -278,25 +280,30 @@ the gal_rrec rows of this chapter do not contain it.
      - Cells
      - Area (um^2)
    * - gal_rrec_deint whole
-     - +337 ps, at the output ports
-     - 338,488
-     - 45,318
+     - +57 ps, in the output window
+     - 338,893
+     - 45,392
    * - its own control, searches and walks
-     - +423 ps
-     - 3,484
-     - 400
+     - +289 ps
+     - 3,631
+     - 417
    * - gal_rrec_deint_banks (the 16 staging banks and their address and lane routing)
-     - +444 ps
-     - 320,651
-     - 43,332
+     - +243 ps
+     - 320,591
+     - 43,322
    * - input window
-     - +411 ps
-     - 5,188
-     - 579
+     - +108 ps
+     - 5,216
+     - 596
    * - output window
-     - +364 ps
-     - 9,165
-     - 1,007
+     - +57 ps
+     - 9,455
+     - 1,058
+
+The worst path to an output port has +214 ps. To meet these budgets the read
+walk and the output window use ``out_ready`` only to select between results
+already summed and shifted, and ``in_ready`` is tested without the column
+walk's write count.
 
 Each bank is 576 words of 6 bits (3,456 bits), under the 4,096 bits above
 which the RAM wrapper maps an array to macros, so the banks are flip-flops,

@@ -300,10 +300,11 @@ and `dv/formal/known_failures.txt`.
   the design review's findings DR16 and DR18 to DR20 have no test yet. Of
   its RTL only gal_rrec's channel deinterleaver (`gal_rrec_deint`) exists,
   with its unit test (`test-rrec-deint`), and no unit instantiates it yet.
-  Its staging memory of 8,192 six-bit LLRs is built from flip-flops, 338,488
-  cells with +337 ps (`synth SYNTH_TOP=gal_rrec_deint`), because each of its
-  16 banks of 3,456 bits falls under the RAM wrapper's macro limit. It must
-  move to macros before it is wired in.
+  Its staging memory of 8,192 six-bit LLRs is built from flip-flops, 338,893
+  cells with +57 ps at the port budgets of 834 ps in and 833 ps out
+  (`synth SYNTH_TOP=gal_rrec_deint`), because each of its 16 banks of 3,456
+  bits falls under the RAM wrapper's macro limit. It must move to macros
+  before it is wired in.
   The Verification chapter (section Uplink decoding) gives the plan of its
   tests. Of these only the case generator `dv/py/uci_cases.py` and its check
   (`test-uci-cases`, which decodes nothing) exist.
