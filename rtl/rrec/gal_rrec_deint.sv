@@ -135,8 +135,14 @@ module gal_rrec_deint #(
 
   logic [CountW-1:0] rd_count;
   logic [SideW-1:0] rd_left;
+  logic [CountW-1:0] rd_want;
+  logic [OutHeldW-1:0] rd_room_kept;
+  logic [OutHeldW-1:0] rd_room_taken;
+  logic [CountW-1:0] rd_fit_kept;
+  logic [CountW-1:0] rd_fit_taken;
+  logic rd_end_kept;
+  logic rd_end_taken;
   logic rd_row_end;
-  logic rd_credit;
   logic [OutHeldW-1:0] out_held;
   logic [Lanes-1:0][LlrW-1:0] out_front;
   logic [CountW-1:0] out_pop;
@@ -272,7 +278,10 @@ module gal_rrec_deint #(
     end
   end
 
-  assign in_ready = !in_done_q && (in_held - InHeldW'(wr_count) <= InHeldW'(Lanes));
+  // the test in_held - wr_count <= Lanes, written without wr_count so that in_ready meets its
+  // output budget. with more than Lanes held, wr_count is the smaller of Lanes and wr_left
+  assign in_ready = !in_done_q && ((in_held <= InHeldW'(Lanes))
+      || (wr_walk_q && wr_left >= SideW'(in_held) - SideW'(Lanes)));
 
   gal_rrec_deint_window #(
       .Lanes(Lanes),
@@ -284,6 +293,7 @@ module gal_rrec_deint #(
       .push_valid(in_take),
       .push_count(in_lanes),
       .push_llr  (in_aligned),
+      .pop_valid (wr_count != '0),
       .pop_count (wr_count),
       .held      (in_held),
       .front     (in_front)
@@ -333,16 +343,22 @@ module gal_rrec_deint #(
   end
 
   // row walk
-  assign rd_left   = rd_len_q - rd_col_q;
-  assign rd_credit = reserved_q - OutHeldW'(out_pop) + OutHeldW'(Lanes) <= OutHeldW'(OutSlots);
-  always_comb begin
-    rd_count = '0;
-    if (rd_walk_q && rd_credit) begin
-      rd_count = (rd_left < SideW'(Lanes)) ? CountW'(rd_left) : CountW'(Lanes);
-    end
-  end
+  assign rd_left = rd_len_q - rd_col_q;
+  assign rd_want = (rd_left < SideW'(Lanes)) ? CountW'(rd_left) : CountW'(Lanes);
 
-  assign rd_row_end = (rd_count != '0) && (SideW'(rd_count) == rd_left);
+  // a read takes what fits in the output window rather than wait for room for a whole group.
+  // after a row that ends off a group boundary the window keeps a part beat, and four whole
+  // groups in flight, which the read-out needs at full rate, no longer fit beside it
+  assign rd_room_kept = OutHeldW'(OutSlots) - reserved_q;
+  assign rd_room_taken = rd_room_kept + OutHeldW'(out_count);
+  assign rd_fit_kept = (OutHeldW'(rd_want) <= rd_room_kept) ? rd_want : CountW'(rd_room_kept);
+  assign rd_fit_taken = (OutHeldW'(rd_want) <= rd_room_taken) ? rd_want : CountW'(rd_room_taken);
+  assign rd_end_kept = (rd_fit_kept != '0) && (SideW'(rd_fit_kept) == rd_left);
+  assign rd_end_taken = (rd_fit_taken != '0) && (SideW'(rd_fit_taken) == rd_left);
+
+  // out_ready arrives late in the cycle, so it only selects between counts from registers
+  assign rd_count = !rd_walk_q ? '0 : out_take ? rd_fit_taken : rd_fit_kept;
+  assign rd_row_end = rd_walk_q && (out_take ? rd_end_taken : rd_end_kept);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,7 +423,8 @@ module gal_rrec_deint #(
       .push_valid(rd_valid),
       .push_count(rd_lanes),
       .push_llr  (rd_llr),
-      .pop_count (out_pop),
+      .pop_valid (out_take),
+      .pop_count (out_count),
       .held      (out_held),
       .front     (out_front)
   );
