@@ -735,6 +735,92 @@ boundary stalls. The second has input gaps of up to 50% and output stalls of up 
 60%. In 12 segments the second run is cut by a reset at a random cycle, the
 block must be idle after it, and the segment then runs again in full.
 
+Each seed ends with six read-out rate cases, one segment each at E of 100,
+500, 1,024, 2,000, 4,096 and 8,192. The first LLR is in lane 0, a received
+beat is offered in every cycle and the output is always ready. They are
+measured at the ports against the rules of the Decoder algorithm chapter
+(section Uplink rate recovery). The read-out runs from the first returned
+beat to the last. Every cycle in it without a beat is a read stall, and
+the read stalls must not exceed the row starts that fall inside an aligned
+group of 16 read positions (a row start k with k mod 16 not 0, below E).
+The read-out must also end within ceil(E/16) + T cycles. On the input side
+the stalls are counted from the first beat taken after the first stall,
+because the stalls before it wait for the two searches. They must not
+exceed the column starts that fall inside an aligned group of 16 received
+positions. Each case prints its figures on one line, and a miss fails the
+seed's ``rrec_deint_rate`` result, not its ``rrec_deint`` result.
+
+.. list-table:: Rate cases of ``make test-rrec-deint``, the same on every seed
+   :header-rows: 1
+
+   * - E
+     - T
+     - Beats
+     - Read-out cycles
+     - Bound
+     - Read stalls
+     - Row boundaries
+     - Write stalls
+     - Column boundaries
+   * - 100
+     - 14
+     - 7
+     - 12
+     - 21
+     - 5
+     - 11
+     - 3
+     - 12
+   * - 500
+     - 32
+     - 32
+     - 49
+     - 64
+     - 17
+     - 23
+     - 13
+     - 29
+   * - 1,024
+     - 45
+     - 64
+     - 94
+     - 109
+     - 30
+     - 38
+     - 18
+     - 42
+   * - 2,000
+     - 63
+     - 125
+     - 181
+     - 188
+     - 56
+     - 55
+     - 26
+     - 60
+   * - 4,096
+     - 91
+     - 256
+     - 358
+     - 347
+     - 102
+     - 74
+     - 34
+     - 86
+   * - 8,192
+     - 128
+     - 512
+     - 706
+     - 640
+     - 194
+     - 110
+     - 59
+     - 120
+
+The read-out misses its rule at E of 2,000, 4,096 and 8,192, so
+``rrec_deint_rate`` fails on every seed. The write side keeps its rule at
+every length.
+
 ``gal_rrec_deint_chk`` is bound into the block. It checks the three
 handshakes with ``gal_stream_chk``, one segment at a time, the lengths of
 the request, that the received and returned LLRs each end with the last beat
@@ -753,21 +839,25 @@ one LLR too many (``windows_bounded``).
    :header-rows: 1
 
    * - Seed
-     - Result
+     - ``rrec_deint``
+     - ``rrec_deint_rate``
      - Segments (first beat mid-beat)
      - Checks
    * - 1
      - pass
+     - fail
      - 422 (289)
-     - 2,638,028
+     - 2,654,966
    * - 2
      - pass
+     - fail
      - 422 (296)
-     - 2,655,562
+     - 2,672,500
    * - 3
      - pass
+     - fail
      - 422 (298)
-     - 2,600,462
+     - 2,617,400
 
 Uplink decoding
 ---------------

@@ -7,7 +7,8 @@ dv/py/enc_ref.py (TS 38.212 section 5.4.1.3 with I_BIL = 1). The testbench
 feeds the received order and expects the bit-selection order back.
 
 Lines: "case <E> <first lane> <reset cycle>", then the received LLRs and the
-expected LLRs, one hexadecimal value a line.
+expected LLRs, one hexadecimal value a line. The read-out rate cases follow
+the others as "rate <E> 0 0" in the same format, with the first LLR in lane 0.
 """
 
 import argparse
@@ -22,6 +23,7 @@ from enc_ref import channel_interleave  # noqa: E402
 E_MAX = 8192
 LANES = 16
 LLR_VALUES = 64
+RATE_LENGTHS = [100, 500, 1024, 2000, 4096, 8192]
 
 
 def triangle(side):
@@ -39,6 +41,14 @@ def lengths(rng, sampled):
     chosen += [1024, 4096, E_MAX, E_MAX - 1, 4095, 1023]
     chosen += [int(value) for value in rng.integers(1, E_MAX + 1, sampled)]
     return chosen
+
+
+def write_case(out, word, e, first, reset_at, llr):
+    received = channel_interleave(llr)
+    assert len(received) == e
+    out.write(f"{word} {e} {first} {reset_at}\n")
+    out.write("".join(f"{int(value):x}\n" for value in received))
+    out.write("".join(f"{int(value):x}\n" for value in llr))
 
 
 def main():
@@ -60,14 +70,11 @@ def main():
             reset_at = 0
             if index in reset_cases:
                 reset_at = int(rng.integers(2, 2 * ((e + LANES - 1) // LANES) + 60))
-            llr = rng.integers(0, LLR_VALUES, e)
-            received = channel_interleave(llr)
-            assert len(received) == e
-            out.write(f"case {e} {first} {reset_at}\n")
-            out.write("".join(f"{int(value):x}\n" for value in received))
-            out.write("".join(f"{int(value):x}\n" for value in llr))
+            write_case(out, "case", e, first, reset_at, rng.integers(0, LLR_VALUES, e))
+        for e in RATE_LENGTHS:
+            write_case(out, "rate", e, 0, 0, rng.integers(0, LLR_VALUES, e))
         out.write("end 0 0 0\n")
-    print(f"{len(cases)} cases written to {args.out}")
+    print(f"{len(cases)} cases and {len(RATE_LENGTHS)} rate cases written to {args.out}")
 
 
 if __name__ == "__main__":

@@ -46,6 +46,17 @@ module gal_rrec_deint_tb;
   int mid_beat_cases = 0;
   int worst_margin = 1 << 30;
   int worst_margin_e = 0;
+  bit rate_watch = 1'b0;
+  bit write_walking;
+  bit in_stalled;
+  longint first_in_cycle;
+  longint last_in_cycle;
+  longint first_out_cycle;
+  longint last_out_cycle;
+  int out_beats;
+  int write_stalls;
+  int rate_cases = 0;
+  int rate_misses = 0;
   string cases_path = "cases.txt";
 
   always #5 clk = !clk;
@@ -65,6 +76,27 @@ module gal_rrec_deint_tb;
     #1;
     if (rst_n && dut.wr_count != '0) wr_cycles++;
     if (rst_n && dut.rd_count != '0) rd_cycles++;
+  end
+
+  // port handshakes of a read-out rate case, sampled after the testbench has driven its inputs
+  always @(negedge clk) begin
+    #2;
+    if (rate_watch && rst_n) begin
+      if (in_valid && in_ready) begin
+        if (first_in_cycle < 0) first_in_cycle = cycle;
+        last_in_cycle = cycle;
+        if (in_stalled) write_walking = 1'b1;
+      end
+      if (in_valid && !in_ready && first_in_cycle >= 0) begin
+        in_stalled = 1'b1;
+        if (write_walking) write_stalls++;
+      end
+      if (out_valid && out_ready) begin
+        if (first_out_cycle < 0) first_out_cycle = cycle;
+        last_out_cycle = cycle;
+        out_beats++;
+      end
+    end
   end
 
   gal_rrec_deint #(
@@ -263,6 +295,86 @@ module gal_rrec_deint_tb;
     end
   endtask
 
+  // a rate miss fails the rate verdict alone
+  function automatic void rate_miss(string text);
+    rate_misses++;
+    $display("ERROR rate %s", text);
+  endfunction
+
+  // row starts inside an aligned read group of 16, and column starts inside an aligned write
+  // group of 16 received LLRs
+  function automatic int row_crossings(int e);
+    int side = side_of(e);
+    int count = 0;
+    for (int i = 1; i < side; i++) begin
+      int start = i * side - i * (i - 1) / 2;
+      if (start < e && start % Lanes != 0) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int column_crossings(int e);
+    int side = side_of(e);
+    int start = 0;
+    int count = 0;
+    for (int j = 0; j < side - 1; j++) begin
+      for (int i = 0; i < side - j; i++) begin
+        if (i * side - i * (i - 1) / 2 + j < e) start++;
+      end
+      if (start % Lanes != 0) count++;
+    end
+    return count;
+  endfunction
+
+  // first lane 0, no input gaps, output always ready. The input stalls up to the first take
+  // after a stall wait for the two searches, so they are left out of the write stalls
+  task automatic rate_case(input int e, input int received[], input int expected[]);
+    int beats = (e + Lanes - 1) / Lanes;
+    int side = side_of(e);
+    int rows = row_crossings(e);
+    int columns = column_crossings(e);
+    int read_bound = beats + side;
+    int read_cycles;
+    int read_stalls;
+    int write_cycles;
+    int front_end;
+    in_gap_percent = 0;
+    out_stall_percent = 0;
+    first_in_cycle = -1;
+    first_out_cycle = -1;
+    out_beats = 0;
+    write_stalls = 0;
+    write_walking = 1'b0;
+    in_stalled = 1'b0;
+    rate_watch = 1'b1;
+    run_case(e, 0, received, expected, 1'b0);
+    rate_watch = 1'b0;
+    read_cycles = int'(last_out_cycle - first_out_cycle) + 1;
+    read_stalls = read_cycles - out_beats;
+    write_cycles = int'(last_in_cycle - first_in_cycle) + 1;
+    front_end = int'(last_out_cycle - first_in_cycle) + 1;
+    rate_cases++;
+    $write("rrec_deint rate E=%0d T=%0d beats %0d: read-out %0d cycles, bound %0d, ", e, side,
+           beats, read_cycles, read_bound);
+    $write("%0d stalls for %0d row boundaries; write %0d cycles, %0d stalls for %0d ", read_stalls,
+           rows, write_cycles, write_stalls, columns);
+    $display("column boundaries; front end %0d cycles", front_end);
+    checks += 4;
+    if (out_beats != beats) begin
+      rate_miss($sformatf("E=%0d: %0d output beats, expected %0d", e, out_beats, beats));
+    end
+    if (read_stalls > rows) begin
+      rate_miss($sformatf("E=%0d: %0d read stalls for %0d row boundaries", e, read_stalls, rows));
+    end
+    if (read_cycles > read_bound) begin
+      rate_miss($sformatf("E=%0d: read-out %0d cycles, bound %0d", e, read_cycles, read_bound));
+    end
+    if (write_stalls > columns) begin
+      rate_miss($sformatf(
+                "E=%0d: %0d write stalls for %0d column boundaries", e, write_stalls, columns));
+    end
+  endtask
+
   initial begin
     int fd;
     string word;
@@ -294,6 +406,10 @@ module gal_rrec_deint_tb;
       expected = new[e];
       for (int k = 0; k < e; k++) void'($fscanf(fd, "%h\n", received[k]));
       for (int k = 0; k < e; k++) void'($fscanf(fd, "%h\n", expected[k]));
+      if (word == "rate") begin
+        rate_case(e, received, expected);
+        continue;
+      end
       if (first != 0) mid_beat_cases++;
       timed_case(e, first, received, expected);
       in_gap_percent = $urandom_range(50);
@@ -310,8 +426,11 @@ module gal_rrec_deint_tb;
            mid_beat_cases, timed_cases, budget_misses);
     $display("least margin %0d cycles at E=%0d, resets %0d, checks %0d", worst_margin,
              worst_margin_e, resets_done, checks);
+    $display("rrec_deint rate cases %0d, misses %0d", rate_cases, rate_misses);
     if (errors == 0 && count > 0 && resets_done > 0) $display("TEST rrec_deint PASS");
     else $display("TEST rrec_deint FAIL (%0d errors)", errors);
+    if (errors == 0 && rate_cases > 0 && rate_misses == 0) $display("TEST rrec_deint_rate PASS");
+    else $display("TEST rrec_deint_rate FAIL (%0d misses)", rate_misses);
     $finish;
   end
 

@@ -70,13 +70,20 @@ test-rrec-deint: $(DEINT_BUILD)/obj/Vgal_rrec_deint_tb
 	  timeout 600 $(DEINT_BUILD)/obj/Vgal_rrec_deint_tb +seed=$$seed +cases=$$cases \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
 	  rc=$$?; \
-	  grep -E "^rrec_deint (cases|timing)" $$out | sed "s/^/seed $$seed: /"; \
+	  grep -E "^rrec_deint (cases|timing|rate)" $$out | sed "s/^/seed $$seed: /"; \
 	  if [ $$rc -eq 0 ] && grep -q "^TEST rrec_deint PASS" $$out \
 	    && ! grep -q -E "Assertion failed|%Error" $$out; then \
 	    echo "TEST rrec_deint.$$seed PASS"; \
 	  else \
 	    echo "TEST rrec_deint.$$seed FAIL (exit $$rc, see $$out)"; \
-	    grep -m 10 -E "ERROR|%Error|Assertion" $$out; \
+	    grep -v "^ERROR rate" $$out | grep -m 10 -E "ERROR|%Error|Assertion"; \
+	    status=1; \
+	  fi; \
+	  if [ $$rc -eq 0 ] && grep -q "^TEST rrec_deint_rate PASS" $$out; then \
+	    echo "TEST rrec_deint_rate.$$seed PASS"; \
+	  else \
+	    echo "TEST rrec_deint_rate.$$seed FAIL (exit $$rc, see $$out)"; \
+	    grep -m 10 "^ERROR rate" $$out; \
 	    status=1; \
 	  fi; \
 	done; \
