@@ -212,11 +212,17 @@ $(SHELL_NETLIST): rtl/top/gal_top.sv rtl/top/gal_engine.sv rtl/common/gal_rst_sy
 
 .NOTPARALLEL: synth-top
 
+# the flow's variables at gal_top: $(call top_flow_var,WC_LIB_FILES)
+top_flow_var = $(shell $(MAKE) -s --no-print-directory -C $(SHELL_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(TOP) WORK_HOME=$(SHELL_WORK) \
+  print-$(1) | sed -n 's/^$(1): //p')
+
 synth-top: $(SYNTH_NETLISTS)
-	$(eval TOP_LIBS := $(shell $(MAKE) -s --no-print-directory -C $(SHELL_WORK) \
-	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(TOP) \
-	  WORK_HOME=$(SHELL_WORK) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'))
-	TOP_NETLISTS="$^" TOP_LIBS="$(TOP_LIBS)" TOP_SDC=$(abspath syn/constraint.sdc) \
+	$(eval TOP_LIBS := $(call top_flow_var,WC_LIB_FILES))
+	$(eval TOP_MIN_LIBS := $(call top_flow_var,BC_LIB_FILES))
+	$(eval TOP_PORT_BUFFER := $(call top_flow_var,MIN_BUF_CELL_AND_PORTS))
+	TOP_NETLISTS="$^" TOP_LIBS="$(TOP_LIBS)" TOP_MIN_LIBS="$(TOP_MIN_LIBS)" \
+	  TOP_PORT_BUFFER="$(TOP_PORT_BUFFER)" TOP_SDC=$(abspath syn/constraint.sdc) \
 	  /usr/bin/time -f 'sta peak %M KB, %e s' $(STA) -no_init -no_splash -exit syn/top_timing.tcl \
 	  > $(BUILD)/synth-top/timing.txt 2>&1 || { tail -20 $(BUILD)/synth-top/timing.txt; exit 1; }
 	python3 syn/top_report.py $(BUILD)/synth-top/timing.txt $(SYNTH_UNITS) --build $(BUILD) \

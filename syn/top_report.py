@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Print the whole-design timing of `make synth-top` with the cells and area of every unit."""
+"""Print the whole-design timing of `make synth-top` with the cells and area of every unit and the
+release of rst_n at every unit."""
 
 import argparse
 import re
@@ -14,8 +15,12 @@ PART = re.compile(r"part (\S+) (\S+) (\d+) (\d+)$")
 PATH = re.compile(r"path (-?\d+) (\S+) (\S+) (\S+) (\S+)$")
 PEAK = re.compile(r"sta peak (\d+) KB, (\d+\.\d+) s$")
 ENGINE_INDEX = re.compile(r"g_engine\\?\[(\d+)\\?\]")
+RESET_BUDGET = re.compile(r"reset budget (-?\d+(?:\.\d+)?) (-?\d+(?:\.\d+)?) (\S+)$")
+RESET_PORT = re.compile(r"reset port (\S+) (-?\d+\.\d+) (-?\d+\.\d+) (\S+)$")
+RESET_REGISTER = re.compile(r"reset register (\S+) (recovery|removal) (-?\d+\.\d+)$")
+RESET_REGISTERS = re.compile(r"reset registers (\d+)$")
 SECTIONS = ("worst setup slack (ps)", "unit parts", "paths between units", "worst paths",
-            "worst path", "end of report")
+            "worst path", "reset release", "end of report")
 PART_ROW = re.compile(r"(\S+)\s+(-?\d+|none)\s+(\d+)\s+(\d+)$")
 OUTPUT_ROW = re.compile(r"\(outputs\)\s+(-?\d+)$")
 
@@ -67,6 +72,38 @@ def instance_units(parts, units, path):
     if missing or "(top)" not in parts:
         raise ReportError(f"{path}: no cells of {' '.join(missing) or 'gal_top'}")
     return dict(sorted(found.items(), key=lambda item: (units.index(item[1]), item[0])))
+
+
+def reset_release(lines, instances, path):
+    """The budget, the arrival at every unit's rst_n and the checks at gal_top's registers."""
+    if not lines or not RESET_BUDGET.match(lines[0]):
+        raise ReportError(f"{path}: no reset budget line")
+    budget = RESET_BUDGET.match(lines[0])
+    ports = {}
+    registers = []
+    count = None
+    for line in lines[1:]:
+        port = RESET_PORT.match(line)
+        register = RESET_REGISTER.match(line)
+        total = RESET_REGISTERS.match(line)
+        if port:
+            if port[1] in ports:
+                raise ReportError(f"{path}: two reset lines of {port[1]}")
+            ports[port[1]] = (float(port[2]), float(port[3]), port[4])
+        elif register:
+            registers.append((register[1], register[2], float(register[3])))
+        elif total:
+            count = int(total[1])
+        else:
+            raise ReportError(f"{path}: unparsed line in 'reset release': {line}")
+    if count is None:
+        raise ReportError(f"{path}: no count of gal_top's registers")
+    if set(ports) != set(instances):
+        missing = sorted(set(instances) - set(ports))
+        extra = sorted(set(ports) - set(instances))
+        raise ReportError(f"{path}: rst_n not timed at {' '.join(missing) or '-'}, "
+                          f"timed at {' '.join(extra) or '-'}, which is not a unit")
+    return float(budget[1]), float(budget[2]), budget[3], ports, registers, count
 
 
 def instance_label(instance, unit, instances):
@@ -178,6 +215,8 @@ def main():
         if not any(line.strip().endswith(("slack (MET)", "slack (VIOLATED)"))
                    for line in sections["worst path"]):
             raise ReportError(f"{args.timing}: the worst path has no slack line")
+        reset_max, reset_min, port_buffer, reset_ports, reset_registers, top_registers = \
+            reset_release(sections["reset release"], instances, args.timing)
 
         # a unit's own run is compared with the cells linked here, and a unit whose run has
         # not ended is printed as not timed alone
@@ -230,6 +269,25 @@ def main():
         for match in listed:
             print(f"{match[1]:>6}  {match[2]} -> {match[4]}  {match[3]} -> {match[5]}")
 
+    print(f"\nrelease of rst_n at the unit ports (ps), one {port_buffer} at each, latest at the "
+          f"slow corner against {reset_max:g}, earliest at the fast corner against {reset_min:g}")
+    print(f"{'unit':<11} {'latest':>7} {'slack':>7} {'earliest':>8} {'slack':>7}  launched by")
+    reset_slacks = []
+    for instance, unit in instances.items():
+        latest, earliest, launch = reset_ports[instance]
+        late_slack = reset_max - latest
+        early_slack = earliest - reset_min
+        reset_slacks += [late_slack, early_slack]
+        label = instance_label(instance, unit, instances)
+        print(f"{label:<11} {latest:>7.1f} {late_slack:>7.1f} {earliest:>8.1f} {early_slack:>7.1f}"
+              f"  {launch}")
+    print(f"gal_top's own registers: {top_registers}, recovery and removal paths to them: "
+          f"{len(reset_registers)}")
+    for name, check, slack in reset_registers:
+        print(f"  {name} {check} {slack:.1f}")
+        reset_slacks.append(slack)
+    worst_reset = min(reset_slacks)
+
     print("\nnetlists")
     for unit, (commit, changed) in states.items():
         if changed is None:
@@ -241,9 +299,16 @@ def main():
         print(f"{unit:<10} RTL of {commit}{note}")
     print(f"\nsta {int(peak[-1][1]) / 2**20:.1f} GB, {float(peak[-1][2]):.0f} s")
 
-    verdict = "PASS" if figures["worst"] >= 0 else "FAIL"
-    print(f"TEST synth_top {verdict}")
-    return 0 if verdict == "PASS" else 1
+    failures = []
+    if figures["worst"] < 0:
+        failures.append(f"setup slack {figures['worst']} ps")
+    if worst_reset < 0:
+        failures.append(f"reset release slack {worst_reset:.1f} ps")
+    if failures:
+        print(f"TEST synth_top FAIL ({', '.join(failures)})")
+        return 1
+    print("TEST synth_top PASS")
+    return 0
 
 
 if __name__ == "__main__":

@@ -14,7 +14,7 @@ foreach netlist $::env(TOP_NETLISTS) {
 link_design -no_black_boxes gal_top
 read_sdc $::env(TOP_SDC)
 
-# resets are unbuffered until placement, so only data pins are timed here
+# resets are unbuffered until placement, so only data pins are timed up to the reset section
 set sta_recovery_removal_checks_enabled 0
 
 proc unit_of { name } {
@@ -94,4 +94,105 @@ puts "\nworst path"
 set worst [lindex $paths 0]
 report_checks -path_delay max -from [get_property $worst startpoint] \
   -to [get_property $worst endpoint] -fields {fanout} -digits 0
+
+# release of core_rst_n at the units. unbuffered, core_rst_n drives every reset pin of the
+# design, so each unit's rst_n is moved behind one port buffer, the load of a laid-out unit.
+# set_ideal_network, set_load and set_ideal_transition change no delay in this OpenSTA, so the
+# buffers are put into the netlist
+proc reset_error { message } {
+  puts "reset check failed: $message"
+  exit 1
+}
+
+if { ![info exists ::reset_max] || ![info exists ::reset_min] } {
+  reset_error "no reset_max or reset_min in $::env(TOP_SDC)"
+}
+lassign $::env(TOP_PORT_BUFFER) buffer_cell buffer_in buffer_out
+if { [get_lib_cells -quiet */$buffer_cell] eq "" } {
+  reset_error "no cell $buffer_cell"
+}
+
+set port_buffers {}
+set index 0
+foreach unit [get_cells -filter "is_hierarchical == 1" *] {
+  set unit_name [get_full_name $unit]
+  set port [get_pins -quiet -of_objects $unit -filter "name == rst_n"]
+  if { $port eq "" } {
+    reset_error "no rst_n pin on $unit_name"
+  }
+  set outer [get_nets -quiet -of_objects $port]
+  if { $outer in {"" NULL} } {
+    reset_error "rst_n of $unit_name is not connected in gal_top"
+  }
+  set buffer [make_instance rst_n_port_buffer_$index $buffer_cell]
+  set buffered [make_net rst_n_port_net_$index]
+  disconnect_pin $outer $port
+  connect_pin $buffered $port
+  connect_pin $outer [get_pins -of_objects $buffer -filter "name == $buffer_in"]
+  connect_pin $buffered [get_pins -of_objects $buffer -filter "name == $buffer_out"]
+  lappend port_buffers $unit_name [get_pins -of_objects $buffer -filter "name == $buffer_in"]
+  incr index
+}
+if { !$index } {
+  reset_error "no unit instances"
+}
+
+# the release is late at the slow corner and early at the fast one, so max paths take the slow
+# libraries and min paths the fast ones
+foreach lib $::env(TOP_MIN_LIBS) {
+  if { [lsearch -exact $::env(TOP_LIBS) $lib] < 0 } {
+    read_liberty -min $lib
+  }
+}
+set_operating_conditions -analysis_type bc_wc
+set sta_recovery_removal_checks_enabled 1
+
+# the registers of gal_top's own netlist, whose clock pins start the searches below so that
+# only their fanout is timed again
+set top_clock_pins {}
+foreach cell [get_cells -filter "is_hierarchical == 0" *] {
+  foreach pin [get_pins -quiet -of_objects $cell -filter "is_register_clock == 1"] {
+    lappend top_clock_pins $pin
+  }
+}
+if { ![llength $top_clock_pins] } {
+  reset_error "no register in gal_top's own netlist"
+}
+
+puts "\nreset release"
+puts [format "reset budget %s %s %s" $::reset_max $::reset_min $buffer_cell]
+# the arrival is read from report_arrival, because get_property arrival_max_rise crashes this
+# OpenSTA before a full search, and report_arrival prints nothing at a hierarchical pin
+set clock_name [get_full_name [lindex [all_clocks] 0]]
+set rise_pattern "^\\($clock_name \\^\\) r (\[-0-9.\]+):(\[-0-9.\]+) f"
+foreach { unit_name input } $port_buffers {
+  sta::redirect_string_begin
+  report_arrival -digits 1 $input
+  set arrivals [sta::redirect_string_end]
+  if { ![regexp -line $rise_pattern $arrivals -> early late] } {
+    reset_error "no rise of rst_n at $unit_name launched by $clock_name"
+  }
+  set paths [find_timing_paths -from $top_clock_pins -through $input -path_delay max \
+               -group_path_count 1]
+  if { ![llength $paths] } {
+    reset_error "no reset path from gal_top's registers through rst_n of $unit_name"
+  }
+  set launch [point_name [get_property [lindex $paths 0] startpoint]]
+  puts [format "reset port %s %s %s %s" $unit_name $late $early $launch]
+}
+
+# gal_top's own registers. the clear of the synchronizer is the board reset, a false path, so
+# only a register that core_rst_n resets would show here
+set top_registers {}
+foreach pin $top_clock_pins {
+  lappend top_registers [get_cells -of_objects $pin]
+}
+foreach { check delay } { recovery max removal min } {
+  foreach path [find_timing_paths -from $top_clock_pins -to $top_registers -path_delay $delay \
+                  -path_group asynchronous -group_path_count 100 -endpoint_path_count 1] {
+    puts [format "reset register %s %s %.1f" [point_name [get_property $path endpoint]] $check \
+            [get_property $path slack]]
+  }
+}
+puts [format "reset registers %d" [llength $top_registers]]
 puts "\nend of report"
