@@ -40,6 +40,12 @@ memory is the largest peak of any stage. The script exits non-zero on a
 missing report, an unparsed line, a router DRC violation, an unrouted net or a
 negative slack at either corner.
 
+A unit's layout times its reset pins from the input delay that
+``syn/constraint.sdc`` gives its ``rst_n``. The other side of that budget,
+the release of ``core_rst_n`` at every unit's ``rst_n`` between
+``reset_min`` and ``reset_max``, is checked in the whole design by ``make
+synth-top`` (Synthesis chapter, section Reset release in the whole design).
+
 Unit settings
 -------------
 

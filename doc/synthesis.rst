@@ -21,13 +21,14 @@ is timed register to register. ``syn/top_report.py`` prints the worst setup
 slack, the cells and area of every unit and of its parts as linked, the 20
 worst endpoints of paths that cross a unit boundary (one search through all
 unit pins rather than one for each side of each unit, to keep the run short), the
-20 worst endpoints of the design, and the RTL commit of every netlist with
-the sources that differ from it in the tree that runs the report. The slack
-of each unit alone is taken from its own ``make synth`` report, and a unit
-whose report is missing is listed as not timed alone. The script exits
+20 worst endpoints of the design, the release of ``rst_n`` at every unit
+(section Reset release in the whole design), and the RTL commit of every
+netlist with the sources that differ from it in the tree that runs the
+report. The slack of each unit alone is taken from its own ``make synth``
+report, and a unit whose report is missing is listed as not timed alone. The script exits
 non-zero on a missing netlist or report section, an unparsed line, a linked
 cell count that differs from the sum of the parts or from a unit's own
-report, or a negative slack.
+report, a negative setup slack or a reset release outside its budget.
 
 .. list-table::
    :header-rows: 1
@@ -207,6 +208,79 @@ unit timed alone (a port stage includes the 500 ps port delay):
    * - registers to the ports
      - gal_crc
      - +866 ps
+
+Reset release in the whole design
+---------------------------------
+
+The ``rst_n`` of every unit is ``core_rst_n``, the output of the second flop
+of gal_rst_sync in gal_top. It falls with the board reset, asynchronously,
+and rises on a clock edge. Each unit is laid out with this rise as an input
+delay of at most ``reset_max`` (500 ps) and at least ``reset_min`` (50 ps)
+after the clock at a register of the unit, both from ``syn/constraint.sdc``.
+``make synth-top`` checks that gal_top delivers the rise within these
+limits. The check runs after the setup report, which it leaves unchanged.
+
+Before placement the reset nets inside the units are not buffered, so
+``core_rst_n`` drives every reset pin of the design from one inverter. At
+``top-small`` that is 10,218 pins and 7.2 pF, and a plain recovery check
+gives -19,073 ps, which no layout would have. OpenSTA 3.1.0 accepts
+``set_ideal_network``, ``set_load`` and ``set_ideal_transition`` on this net
+without changing any delay. ``syn/top_timing.tcl`` therefore edits the
+linked netlist in memory. The ``rst_n`` pin of every unit instance is moved
+behind one buffer of the flow's minimum buffer cell
+(``MIN_BUF_CELL_AND_PORTS``, BUFx2_ASAP7_75t_R), which stands for the buffer
+that the layout puts at each input port of a unit. The arrival of the rise
+at each buffer's input is then compared with the budget, as the table
+shows. The slow-corner libraries time the latest rise, and the fast-corner
+libraries, read as minimum libraries with ``bc_wc`` analysis, the earliest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Corner
+     - Limit
+   * - latest rise at each unit's ``rst_n``
+     - slow (WC)
+     - at most ``reset_max``
+   * - earliest rise at each unit's ``rst_n``
+     - fast (BC)
+     - at least ``reset_min``
+   * - launch of the rise
+     - slow (WC)
+     - a register of gal_top's own netlist
+   * - recovery and removal at gal_top's own registers, from those registers
+     - WC and BC
+     - no negative slack
+
+The target fails on a value outside these limits. It also fails when a
+unit instance has no ``rst_n`` pin, the pin is open in gal_top, no rise
+launched by the clock reaches the pin, no path leads from a register of
+gal_top through it, or the report has no reset section. gal_top's own
+registers are the two flops of the synchronizer. Their clear is the board
+reset, which is a false path in ``syn/constraint.sdc``, so the last row of
+the table has no path at this RTL and applies only to a register that
+``core_rst_n`` resets.
+
+The check does not cover the following:
+
+- The clock is ideal. The units refer the reset delay to the clock pin of
+  one of their registers, so the limits hold after clock tree synthesis only
+  if the synchronizer and the unit registers hang on one balanced tree. Skew
+  between them shifts both limits by its size.
+- gal_top has no wires and no reset buffers before placement. Both add
+  delay, which uses up the margin of the latest rise and adds to that of
+  the earliest.
+- The port buffer is the minimum cell. A layout that sizes it up presents a
+  larger input load, which delays the rise at every unit.
+- The reset pins inside a unit are not timed here. Each unit's layout times
+  them from its own ``rst_n`` (Layout chapter, section Targets).
+- The fall of ``core_rst_n`` is asynchronous and is not timed.
+- Data paths are still timed at the slow corner only, with no hold check.
+
+When the fast-corner libraries are read, OpenSTA warns (1111) that their
+XOR2, XNOR2 and HAxp5 cells have arcs that the slow-corner cells lack. None
+of these cells is on the reset path.
 
 Parts of gal_enc
 ----------------
@@ -418,3 +492,44 @@ split, and the worst path from a list engine is +558 ps, from the verdict FIFO
 of gal_crc in list engine 0 to the verdict store of gal_srch. gal_host, gal_dma
 and gal_srch are within 1% of their full-size cell counts, as no base size of
 this build sets their shapes.
+
+``make synth-top LAYOUT_BUILD=top-small BUILD=build/top-small`` was run
+again with the reset check on the tree a70f4f7, which has the split port
+budgets and the reset input delay of ``syn/constraint.sdc``. Every unit was
+first synthesized from that tree by ``SYNTH_STAGES=0 nice -n 10 make synth
+SYNTH_TOP=<module> LAYOUT_BUILD=top-small BUILD=build/top-small
+NUM_CORES=1``, one at a time. The last commit that changed the sources is
+3cb8b9a for gal_cons, cd86824 for gal_rrec and ea5d797 for the other units
+and gal_top, and the target reports that none of them differ in that tree.
+It linked 652,566 cells. Its setup figures are those of the gal_cons paths
+above, -23 ps worst and -1,982 ps in total, so the target fails on setup
+alone. The reset figures are the same at all 14 unit instances:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Value
+     - Limit
+     - Slack
+   * - latest rise of ``rst_n`` (WC)
+     - 124.8 ps
+     - 500 ps
+     - +375.2 ps
+   * - earliest rise of ``rst_n`` (BC)
+     - 52.3 ps
+     - 50 ps
+     - +2.3 ps
+   * - recovery and removal at gal_top's two registers
+     - no path
+     -  
+     -  
+
+Every rise is launched by ``u_rst_sync.sync_q[1]``. The path is the clock
+to QN delay of its DFFASRHQNx1 (89.8 ps at WC, 39.0 ps at BC) and the INVx3
+that drives the 14 port buffers (35.0 ps and 13.3 ps). The earliest rise
+has only 2.3 ps of margin. Reset buffers or wire at the top add to it, and
+a clock at the unit registers that is later than the synchronizer's takes
+from it. OpenSTA took 101 s with 2.3 GB at most, against 68 s and the same
+peak for the same netlists without the reset check. The check has not been
+run at full size.

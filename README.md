@@ -143,7 +143,7 @@ stages still run.
 | `synth [SYNTH_TOP=<module>] [LAYOUT_BUILD=<build>] [SYNTH_STAGES=0]` | synthesis and pre-placement timing at the slow corner of the whole design, of one unit or of one of gal_enc's parts, at full size or at a layout build, with slack, cells and area per unit and the list-step loop stage by stage unless `SYNTH_STAGES=0` |
 | `test-builds` | the unit tests of the layout units at their layout builds, not part of `test` or CI |
 | `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc` for a unit or a part of gal_enc, detailed routing onward from a kept global route, and the table row of a finished run |
-| `synth-top [SYNTH_KEEP=<modules>] [LAYOUT_BUILD=<build>]` | whole-design timing at the slow corner from the unit netlists and gal_top's own netlist, with the cells and area of every unit |
+| `synth-top [SYNTH_KEEP=<modules>] [LAYOUT_BUILD=<build>]` | whole-design timing at the slow corner from the unit netlists and gal_top's own netlist, with the cells and area of every unit, and the release of `core_rst_n` at every unit's `rst_n` against the reset budget of `syn/constraint.sdc` |
 | `gate-reset UNIT=<module> [LAYOUT_BUILD=<build>] [GATE_SOURCE=<build folder>]` | a unit's synthesized or routed netlist (for gal_top, the netlists of `synth-top`) in Icarus from X through reset, failing on any control bit that is not 0 or 1, struct fields included |
 | `gate-decode [GATE_TEST=<test>] [LAYOUT_BUILD=<build>]`, `gate-decode-build` | one top-level test, `decode_latency` unless given, on the netlists of `synth-top` in Verilator, at the build when given, and the build of its model alone, so that the compile can be held under a lock |
 
@@ -375,9 +375,13 @@ and `dv/formal/known_failures.txt`.
   metric is later work.
 - Whole-design timing (`make synth-top`) is pre-placement, with no wire
   load, an ideal clock and no hold check, and its worst path (gal_node,
-  +19 ps) has little margin. The list-step stages of `syn/timing.tcl` take
-  more than an hour for gal_node alone, and those rows of gal_tree and
-  gal_node come from earlier runs.
+  +19 ps) has little margin. Its reset check puts one buffer at each unit's
+  `rst_n`, and in `make synth-top LAYOUT_BUILD=top-small` the earliest
+  release reaches the units 2.3 ps after the 50 ps that their layouts assume
+  at the fast corner, with no clock skew between the synchronizer and the
+  units. The list-step stages of `syn/timing.tcl` take more than an hour
+  for gal_node alone, and those rows of gal_tree and gal_node come from
+  earlier runs.
 - Gate level: the whole design runs a top-level test on its netlist only at
   the build `top-small` (decoder and encoder N of 128, L = 2, 654,054 cells
   at two list engines), because the Verilator build needs some 14 GB even
