@@ -223,10 +223,10 @@ limits. The check runs after the setup report, which it leaves unchanged.
 Before placement the reset nets inside the units are not buffered, so
 ``core_rst_n`` drives every reset pin of the design from one inverter. At
 ``top-small`` that is 10,218 pins and 7.2 pF, and a plain recovery check
-gives -19,073 ps, which no layout would have. OpenSTA 3.1.0 accepts
-``set_ideal_network``, ``set_load`` and ``set_ideal_transition`` on this net
-without changing any delay. ``syn/top_timing.tcl`` therefore edits the
-linked netlist in memory. The ``rst_n`` pin of every unit instance is moved
+gives -19,073 ps, which no layout would have. On a small test netlist,
+OpenSTA 3.1.0 accepted ``set_ideal_network`` and ``set_ideal_transition`` on
+such a net and changed no delay or slew. ``syn/top_timing.tcl`` therefore
+edits the linked netlist in memory. The ``rst_n`` pin of every unit instance is moved
 behind one buffer of the flow's minimum buffer cell
 (``MIN_BUF_CELL_AND_PORTS``, BUFx2_ASAP7_75t_R), which stands for the buffer
 that the layout puts at each input port of a unit. The arrival of the rise
@@ -271,8 +271,9 @@ The check does not cover the following:
 - gal_top has no wires and no reset buffers before placement. Both add
   delay, which uses up the margin of the latest rise and adds to that of
   the earliest.
-- The port buffer is the minimum cell. A layout that sizes it up presents a
-  larger input load, which delays the rise at every unit.
+- The port buffer is the flow's minimum cell. The cell that a routed unit
+  has at its ``rst_n`` was not read for this check, and a larger one
+  presents a larger input load, which delays the rise at every unit.
 - The reset pins inside a unit are not timed here. Each unit's layout times
   them from its own ``rst_n`` (Layout chapter, section Targets).
 - The fall of ``core_rst_n`` is asynchronous and is not timed.

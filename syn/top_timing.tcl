@@ -97,8 +97,8 @@ report_checks -path_delay max -from [get_property $worst startpoint] \
 
 # release of core_rst_n at the units. unbuffered, core_rst_n drives every reset pin of the
 # design, so each unit's rst_n is moved behind one port buffer, the load of a laid-out unit.
-# set_ideal_network, set_load and set_ideal_transition change no delay in this OpenSTA, so the
-# buffers are put into the netlist
+# set_ideal_network and set_ideal_transition change no delay in this OpenSTA, so the buffers
+# are put into the netlist
 proc reset_error { message } {
   puts "reset check failed: $message"
   exit 1
