@@ -223,11 +223,14 @@ limits. The check runs after the setup report, which it leaves unchanged.
 Before placement the reset nets inside the units are not buffered, so
 ``core_rst_n`` drives every reset pin of the design from one inverter. At
 ``top-small`` that is 10,218 pins and 7.2 pF, and a plain recovery check
-gives -19,073 ps, which no layout would have. On a small test netlist,
-OpenSTA 3.1.0 accepted ``set_ideal_network`` and ``set_ideal_transition`` on
-such a net and changed no delay or slew. ``syn/top_timing.tcl`` therefore
-edits the linked netlist in memory. The ``rst_n`` pin of every unit instance is moved
-behind one buffer of the flow's minimum buffer cell
+gives -19,073 ps, which no layout would have (a copy of
+``syn/top_timing.tcl`` with the checks turned on before the edit below, on
+the netlists of ``make synth-top LAYOUT_BUILD=top-small``). On a small test
+netlist, OpenSTA 3.1.0 accepted ``set_ideal_network`` and
+``set_ideal_transition`` on such a net and changed no delay or slew.
+``syn/top_timing.tcl`` therefore edits the linked netlist in memory. The
+``rst_n`` pin of every unit instance is moved behind one buffer of the
+flow's minimum buffer cell
 (``MIN_BUF_CELL_AND_PORTS``, BUFx2_ASAP7_75t_R), which stands for the buffer
 that the layout puts at each input port of a unit. The arrival of the rise
 at each buffer's input is then compared with the budget, as the table
@@ -526,11 +529,12 @@ alone. The reset figures are the same at all 14 unit instances:
      -  
      -  
 
-Every rise is launched by ``u_rst_sync.sync_q[1]``. The path is the clock
-to QN delay of its DFFASRHQNx1 (89.8 ps at WC, 39.0 ps at BC) and the INVx3
-that drives the 14 port buffers (35.0 ps and 13.3 ps). The earliest rise
+Every rise is launched by ``u_rst_sync.sync_q[1]``. The path, as the copy
+of the script above reports it, is the clock to QN delay of its DFFASRHQNx1
+(89.8 ps at WC, 39.0 ps at BC) and the INVx3 that drives the 14 port
+buffers (35.0 ps and 13.3 ps). The earliest rise
 has only 2.3 ps of margin. Reset buffers or wire at the top add to it, and
 a clock at the unit registers that is later than the synchronizer's takes
 from it. OpenSTA took 101 s with 2.3 GB at most, against 68 s and the same
-peak for the same netlists without the reset check. The check has not been
-run at full size.
+peak for the script of the previous commit on the same netlists. The check
+has not been run at full size.
