@@ -536,5 +536,5 @@ buffers (35.0 ps and 13.3 ps). The earliest rise
 has only 2.3 ps of margin. Reset buffers or wire at the top add to it, and
 a clock at the unit registers that is later than the synchronizer's takes
 from it. OpenSTA took 101 s with 2.3 GB at most, against 68 s and the same
-peak for the script of the previous commit on the same netlists. The check
+peak for the same netlists without the reset section. The check
 has not been run at full size.
