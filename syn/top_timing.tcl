@@ -108,8 +108,11 @@ if { ![info exists ::reset_max] || ![info exists ::reset_min] } {
   reset_error "no reset_max or reset_min in $::env(TOP_SDC)"
 }
 lassign $::env(TOP_PORT_BUFFER) buffer_cell buffer_in buffer_out
-if { [get_lib_cells -quiet */$buffer_cell] eq "" } {
-  reset_error "no cell $buffer_cell"
+if { $buffer_out eq "" || [get_lib_cells -quiet */$buffer_cell] eq "" } {
+  reset_error "no port buffer cell in '$::env(TOP_PORT_BUFFER)'"
+}
+if { ![llength $::env(TOP_MIN_LIBS)] } {
+  reset_error "no fast-corner libraries"
 }
 
 set port_buffers {}
@@ -140,6 +143,9 @@ if { !$index } {
 # the release is late at the slow corner and early at the fast one, so max paths take the slow
 # libraries and min paths the fast ones
 foreach lib $::env(TOP_MIN_LIBS) {
+  if { ![file exists $lib] } {
+    reset_error "missing $lib"
+  }
   if { [lsearch -exact $::env(TOP_LIBS) $lib] < 0 } {
     read_liberty -min $lib
   }
