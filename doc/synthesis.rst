@@ -535,6 +535,8 @@ of the script above reports it, is the clock to QN delay of its DFFASRHQNx1
 buffers (35.0 ps and 13.3 ps). The earliest rise
 has only 2.3 ps of margin. Reset buffers or wire at the top add to it, and
 a clock at the unit registers that is later than the synchronizer's takes
-from it. OpenSTA took 101 s with 2.3 GB at most, against 68 s and the same
-peak for the same netlists without the reset section. The check
-has not been run at full size.
+from it. OpenSTA took 101 s to 141 s in three runs beside layout runs,
+with 2.3 GB at most. The reset section took 33 s of a run of the copy of
+the script, which printed the time, and the same netlists without the reset
+section took 68 s with the same peak. The check has not been run at full
+size.
