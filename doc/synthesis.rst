@@ -498,7 +498,7 @@ and gal_srch are within 1% of their full-size cell counts, as no base size of
 this build sets their shapes.
 
 ``make synth-top LAYOUT_BUILD=top-small BUILD=build/top-small`` was run
-again with the reset check on the tree a70f4f7, which has the split port
+again with the reset check on the RTL of a70f4f7, with the split port
 budgets and the reset input delay of ``syn/constraint.sdc``. Every unit was
 first synthesized from that tree by ``SYNTH_STAGES=0 nice -n 10 make synth
 SYNTH_TOP=<module> LAYOUT_BUILD=top-small BUILD=build/top-small
@@ -532,10 +532,9 @@ alone. The reset figures are the same at all 14 unit instances:
 Every rise is launched by ``u_rst_sync.sync_q[1]``. The path, as the copy
 of the script above reports it, is the clock to QN delay of its DFFASRHQNx1
 (89.8 ps at WC, 39.0 ps at BC) and the INVx3 that drives the 14 port
-buffers (35.0 ps and 13.3 ps). The earliest rise
-has only 2.3 ps of margin. Reset buffers or wire at the top add to it, and
-a clock at the unit registers that is later than the synchronizer's takes
-from it. OpenSTA took 101 s to 141 s in three runs beside layout runs,
+buffers (35.0 ps and 13.3 ps). The earliest rise has only 2.3 ps of
+margin. Reset buffers or wire at the top add to it, and a clock at the unit
+registers that is later than the synchronizer's takes from it. OpenSTA took 101 s to 141 s in three runs beside layout runs,
 with 2.3 GB at most. The reset section took 33 s of a run of the copy of
 the script, which printed the time, and the same netlists without the reset
 section took 68 s with the same peak. The check has not been run at full
