@@ -93,6 +93,12 @@ missing report, an unparsed line, a router DRC violation, an unrouted net, a
 corner with no recovery or removal path, or a negative slack at either
 corner.
 
+A unit's layout times its reset pins from the input delay that
+``syn/constraint.sdc`` gives its ``rst_n``. The other side of that budget,
+the release of ``core_rst_n`` at every unit's ``rst_n`` between
+``reset_min`` and ``reset_max``, is checked in the whole design by ``make
+synth-top`` (Synthesis chapter, section Reset release in the whole design).
+
 Unit settings
 -------------
 
