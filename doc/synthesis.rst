@@ -2,9 +2,13 @@ Synthesis
 =========
 
 Each unit is synthesized alone by ``make synth SYNTH_TOP=<module>`` at the slow
-corner with a 1,667 ps clock and the ports of ``syn/constraint.sdc`` (500 ps of
-every cycle outside the unit at each port). Area is the cell area, and the
-two largest parts are the instances one level below the unit.
+corner with a 1,667 ps clock and the port budgets of ``syn/constraint.sdc``
+(Layout chapter). Area is the cell area, and the two largest parts are the
+instances one level below the unit. The unit rows of this chapter, but for
+the channel deinterleaver, were timed with an earlier SDC that gave every
+data port 500 ps of the cycle outside the unit, on inputs and on outputs
+alike, and they have not been timed again with the split budgets. The
+layout runs of the Layout chapter say which SDC each was made with.
 
 ``make synth-top`` signs off the whole design from these netlists. It runs
 ``make synth`` for every unit whose netlist is missing or older than its
@@ -164,7 +168,8 @@ gal_node, and gal_tree's were stopped before they ended, so the rows of both
 below are from earlier runs of their RTL.
 
 The list-step loop, stage by stage, as ``syn/timing.tcl`` prints it for each
-unit timed alone (a port stage includes the 500 ps port delay):
+unit timed alone (a port stage includes the 500 ps port delay of the earlier
+SDC):
 
 .. list-table::
    :header-rows: 1

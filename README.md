@@ -236,8 +236,10 @@ synth-top` times the whole design from the ten unit netlists and gal_top's
 own netlist, so that a path between two units is timed register to
 register. With every netlist synthesized from one tree at two list engines
 (this tree but for the later timing change of gal_cons_rank's walk row,
-which gal_cons alone was synthesized with at the build `top-small`), the
-whole design has a worst setup slack of +19 ps with no negative slack
+which gal_cons alone was synthesized with at the build `top-small`, and the
+read-out mend of the channel deinterleaver, which no unit instantiates) and
+the earlier SDC, whose 500 ps at every port of gal_top was the same on
+inputs and outputs and whose run had no reset check, the whole design has a worst setup slack of +19 ps with no negative slack
 (gal_node's prep-to-SPC path in either list engine, the same as the unit
 alone), +292 ps on the worst path that crosses a unit boundary
 (gal_tree_exec to gal_node_prep), 3,551,912 cells and 422,970 um2.
