@@ -100,7 +100,7 @@ module gal_rrec_deint #(
 
   logic [SideW-1:0] wr_col_q;
   logic [SideW-1:0] wr_row_q;
-  logic [SideW-1:0] wr_height_q;
+  logic [SideW-1:0] wr_left_q;
   logic wr_walk_q;
   logic [DrainW-1:0] drain_q;
 
@@ -126,6 +126,9 @@ module gal_rrec_deint #(
   logic [Lanes-1:0][LlrW-1:0] in_aligned;
   logic [CountW-1:0] in_lanes;
   logic [InHeldW-1:0] in_held;
+  logic [InHeldW-1:0] in_held_next;
+  logic in_over_q;
+  logic [SideW-1:0] in_excess_q;
   logic [Lanes-1:0][LlrW-1:0] in_front;
   logic [CountW-1:0] wr_count;
   logic [SideW-1:0] wr_left;
@@ -279,9 +282,22 @@ module gal_rrec_deint #(
   end
 
   // the test in_held - wr_count <= Lanes, written without wr_count so that in_ready meets its
-  // output budget. with more than Lanes held, wr_count is the smaller of Lanes and wr_left
-  assign in_ready = !in_done_q && ((in_held <= InHeldW'(Lanes))
-      || (wr_walk_q && wr_left >= SideW'(in_held) - SideW'(Lanes)));
+  // output budget. with more than Lanes held, wr_count is the smaller of Lanes and wr_left. the
+  // held count beyond Lanes is kept in registers of its own beside the input window, because
+  // the window's count drives its shifters and arrives too late through their buffers
+  assign in_held_next = in_held - InHeldW'(wr_count) + (in_take ? InHeldW'(in_lanes) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_over_q   <= 1'b0;
+      in_excess_q <= '0;
+    end else begin
+      in_over_q   <= in_held_next > InHeldW'(Lanes);
+      in_excess_q <= SideW'(in_held_next) - SideW'(Lanes);
+    end
+  end
+
+  assign in_ready = !in_done_q && (!in_over_q || (wr_walk_q && wr_left_q >= in_excess_q));
 
   gal_rrec_deint_window #(
       .Lanes(Lanes),
@@ -299,8 +315,10 @@ module gal_rrec_deint #(
       .front     (in_front)
   );
 
-  // column walk. a column's height is its triangle height, cut at the last row
-  assign wr_left = wr_height_q - wr_row_q;
+  // column walk. a column's height is its triangle height, cut at the last row. the rows left
+  // are counted down in a register of their own, because in_ready compares them with no time
+  // for a subtraction
+  assign wr_left = wr_left_q;
   always_comb begin
     wr_count = '0;
     if (wr_walk_q) begin
@@ -324,21 +342,22 @@ module gal_rrec_deint #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_walk_q <= 1'b0;
-      wr_col_q <= '0;
-      wr_row_q <= '0;
-      wr_height_q <= '0;
+      wr_col_q  <= '0;
+      wr_row_q  <= '0;
+      wr_left_q <= '0;
     end else if (state_q == DEINT_LOAD) begin
       wr_walk_q <= 1'b1;
-      wr_col_q <= '0;
-      wr_row_q <= '0;
-      wr_height_q <= wr_height_next;
+      wr_col_q  <= '0;
+      wr_row_q  <= '0;
+      wr_left_q <= wr_height_next;
     end else if (wr_col_end) begin
       wr_walk_q <= wr_col_q != side_q - SideW'(1);
-      wr_col_q <= wr_col_next;
-      wr_row_q <= '0;
-      wr_height_q <= wr_height_next;
+      wr_col_q  <= wr_col_next;
+      wr_row_q  <= '0;
+      wr_left_q <= wr_height_next;
     end else if (wr_count != '0) begin
-      wr_row_q <= wr_row_q + SideW'(wr_count);
+      wr_row_q  <= wr_row_q + SideW'(wr_count);
+      wr_left_q <= wr_left_q - SideW'(wr_count);
     end
   end
 
