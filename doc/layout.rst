@@ -209,18 +209,18 @@ gal_enc stores N / 128 beats of 128 bits for each segment of an uplink code,
 and at least two (``EncSegBeats``), because a segment holds fewer payload
 bits than its N. At full size that is the eight beats of the product.
 
-The RAM wrappers ``gal_ram_1r1w`` and ``gal_ram_sp`` map an array of more
-than 4,096 bits to macros in the ASAP7 build and build a smaller one from
-flip-flops. Both return the word read on the clock edge after the read and
-hold it until the next read, and a write of ``gal_ram_sp`` leaves its read
-data unchanged. A unit must not read a ``gal_ram_1r1w`` at the address that it
+The RAM wrappers ``gal_ram_1r1w`` and ``gal_ram_sp`` map an array of more than
+4,096 bits to macros in the ASAP7 build and build a smaller one from flip-
+flops. Both return the word read on the clock edge after the read and hold it
+until the next read, and a write of ``gal_ram_sp`` leaves its read data
+unchanged. A unit must not read a ``gal_ram_1r1w`` at the address that it
 writes in the same cycle, because the register-file macros return undefined
-data then, and the bound checker ``gal_ram_1r1w_chk`` asserts it. The define ``GAL_MACRO_BITS_MIN`` lowers that limit for a build
-whose memories shrink below it. ``enc-n128`` sets it to 1,024, which keeps
-gal_cons's schedule RAM (two buffers of 64 records of 14 bits) on a
-``fakeregfile_128x64`` macro as at full size. No other memory of gal_cons or
-gal_enc reaches 1,024 bits at this build, and the two units map the same
-memories to macros as at full size.
+data then, and the bound checker ``gal_ram_1r1w_chk`` asserts it. The define
+``GAL_MACRO_BITS_MIN`` lowers that limit for a build whose memories shrink
+below it. ``enc-n128`` sets it to 1,024, which keeps gal_cons's schedule RAM
+(two buffers of 64 records of 14 bits) on a ``fakeregfile_128x64`` macro as at
+full size. No other memory of gal_cons or gal_enc reaches 1,024 bits at this
+build, and the two units map the same memories to macros as at full size.
 
 A list size of 1 leaves the engine one path. gal_node then keeps a flip list
 of one entry, as at L = 2, although no candidate of a one-path decode takes a
