@@ -349,11 +349,10 @@ Channel deinterleaver
 ``gal_rrec_deint``, the channel deinterleaver of uplink segments (Decoder
 algorithm chapter, section Deinterleaver staging memory), was synthesized
 alone by ``SYNTH_STAGES=0 make synth SYNTH_TOP=gal_rrec_deint NUM_CORES=2``
-from the RTL of 4849a2d, at the full size of 8,192 LLRs. Unlike the other
-units of this chapter it was timed with the unit port budgets that
-``syn/constraint.sdc`` now gives, 834 ps for an input and 833 ps for an
-output. It is not yet instantiated in gal_rrec, so the gal_rrec rows of this
-chapter do not contain it.
+from the RTL of f94975c, at the full size of 8,192 LLRs. Unlike the other
+units of this chapter it was timed with the split port budgets that
+``syn/constraint.sdc`` now gives. It is not yet instantiated in gal_rrec,
+so the gal_rrec rows of this chapter do not contain it.
 
 .. list-table::
    :header-rows: 1
@@ -363,30 +362,31 @@ chapter do not contain it.
      - Cells
      - Area (um^2)
    * - gal_rrec_deint whole
-     - +57 ps, in the output window
-     - 338,893
-     - 45,392
+     - +115 ps, at the output ports
+     - 339,267
+     - 45,441
    * - its own control, searches and walks
-     - +289 ps
-     - 3,631
-     - 417
+     - +406 ps
+     - 3,787
+     - 437
    * - gal_rrec_deint_banks (the 16 staging banks and their address and lane routing)
-     - +243 ps
-     - 320,591
-     - 43,322
+     - +526 ps
+     - 320,809
+     - 43,350
    * - input window
-     - +108 ps
+     - +231 ps
      - 5,216
      - 596
    * - output window
-     - +57 ps
+     - +297 ps
      - 9,455
      - 1,058
 
-The worst path to an output port has +214 ps. To meet these budgets the read
-walk and the output window use ``out_ready`` only to select between results
-already summed and shifted, and ``in_ready`` is tested without the column
-walk's write count.
+To meet these budgets the read walk and the output window use ``out_ready``
+only to select between results already summed and shifted, and ``in_ready``
+is formed from registers of the rows left in the column and of the held count
+beyond one beat, updated from the same next values as the column walk and
+the input window.
 
 Each bank is 576 words of 6 bits (3,456 bits), under the 4,096 bits above
 which the RAM wrapper maps an array to macros, so the banks are flip-flops,
