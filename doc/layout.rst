@@ -472,6 +472,136 @@ register had no reset. gal_enc_xform used it only with ``chunk_valid``, but
 it selects a codeword buffer, so the register is now reset with the valid
 flag. The check passes on the routed netlists of every part.
 
+Runs with the split budgets
+---------------------------
+
+Each run below was made with ``make pnr UNIT=<module>`` and four threads
+(``NUM_CORES=4``) on a clone of the tree at a70f4f7, with the SDC described
+at the top of this chapter. Two layouts ran side by side on the eight cores,
+with testbench builds, simulations and syntheses of other work beside them.
+The RTL of these units is the same as in their earlier runs below. Recovery
+and removal are those of the reset pins, timed from the input delay of
+``rst_n``. ``make gate-reset UNIT=<module>`` passes on the final netlist of
+each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Setup slack WC / BC
+     - Hold slack WC / BC
+     - Recovery slack WC / BC
+     - Removal slack WC / BC
+     - DRC
+     - Unrouted nets
+     - Cells
+     - Core
+     - Utilization
+     - Time
+     - Memory
+   * - gal_tree
+     - ``list1-n128``
+     - +51 / +311 ps
+     - +40 / +18 ps
+     - +969 / +1072 ps
+     - +40 / +40 ps
+     - 0
+     - 0
+     - 20,085
+     - 5,525 um^2
+     - 45.8%
+     - 44 min
+     - 6.8 GB
+   * - gal_node
+     - ``list1-n128``
+     - +106 / +461 ps
+     - +47 / +19 ps
+     - +862 / +1029 ps
+     - +47 / +40 ps
+     - 0
+     - 0
+     - 31,801
+     - 8,956 um^2
+     - 45.1%
+     - 55 min
+     - 9.9 GB
+   * - gal_cons_pi
+     - ``enc-n128``
+     - +211 / +422 ps
+     - +40 / +8 ps
+     - +1010 / +1094 ps
+     - +40 / +43 ps
+     - 0
+     - 0
+     - 23,612
+     - 16,873 um^2
+     - 16.6%
+     - 52 min
+     - 11.0 GB
+   * - gal_cons_sched
+     - ``enc-n128``
+     - +357 / +490 ps
+     - +36 / +20 ps
+     - +1006 / +1101 ps
+     - +36 / +40 ps
+     - 0
+     - 0
+     - 5,091
+     - 1,522 um^2
+     - 47.8%
+     - 9 min
+     - 2.9 GB
+   * - gal_enc_load
+     - full size
+     - +34 / +262 ps
+     - +40 / +23 ps
+     - +906 / +1018 ps
+     - +40 / +48 ps
+     - 0
+     - 0
+     - 22,084
+     - 6,448 um^2
+     - 45.6%
+     - 42 min
+     - 7.3 GB
+   * - gal_enc_asm
+     - full size
+     - +132 / +312 ps
+     - +28 / +14 ps
+     - +750 / +978 ps
+     - +28 / +35 ps
+     - 0
+     - 0
+     - 19,282
+     - 5,533 um^2
+     - 46.0%
+     - 33 min
+     - 6.5 GB
+   * - gal_enc_xform
+     - full size
+     - +97 / +514 ps
+     - +22 / +15 ps
+     - +1162 / +1161 ps
+     - +22 / +34 ps
+     - 0
+     - 0
+     - 15,899
+     - 3,796 um^2
+     - 54.3%
+     - 30 min
+     - 5.2 GB
+
+gal_host, gal_dma, gal_rrec, gal_crc, gal_sort, gal_srch, gal_enc_out and
+gal_cons_rank have not been laid out with this SDC. The run of gal_cons_rank
+was stopped in its first pass of detailed routing, so that the CI run could
+have the machine. Their rows below were made with an earlier SDC, which gave
+every data port a maximum delay of 500 ps and a minimum delay of 50 ps on
+inputs and outputs alike and made ``rst_n`` a false path. Those budgets do not
+add up across a port and leave the release of the reset untimed, so these
+units are not signed off against the current SDC until they are laid out
+again. Every other row of this chapter was also made with the earlier SDC.
+
 Runs
 ----
 

@@ -13,7 +13,9 @@ as release 1.0 has. gal_cons overlaps its schedule builds and answers a full
 build of any code of N = 512 within 33 cycles, so no list engine waits for a
 schedule behind a decode. Every unit is routed on ASAP7 with no DRC
 violation and no negative slack at either corner, gal_enc as its four parts
-and gal_cons as its three largest parts, without their own cells. The whole
+and gal_cons as its three largest parts, without their own cells, but eight
+of these layouts predate the port budgets and reset checks of the current
+SDC and are not signed off against it (see the known issues). The whole
 design passes a gate-level reset check and a top-level test on its netlist
 at the build `top-small` with two list engines. The front-end budget misses
 its target on one hypothesis at level 4 in both builds and one at level 16
@@ -274,30 +276,33 @@ ports of a unit, and so is gal_cons, each of its three largest parts at
 routed unit and part. The Layout chapter gives the builds, the
 tests that each build passes and every run in detail.
 
-gal_srch and gal_rrec, which the second list engine changed, were laid out
-again with two list engines, and gal_cons's parts with the overlapped
-schedule build of this release. The other rows are runs of the release 1.0
-RTL, which neither changed.
+The rows marked split were laid out with the SDC above. The others were
+laid out with an earlier SDC, which gave every data port 500 ps in and out
+alike and left the release of the reset untimed, so those units are not
+signed off against the current SDC (see the known issues). Of these, gal_srch
+and gal_rrec were laid out with two list engines and gal_cons's parts with
+the overlapped schedule build of this release, and the rest are runs of the
+release 1.0 RTL, which neither changed.
 
-| unit | layout build | cells at full size | setup slack WC / BC | hold slack WC / BC | DRC | unrouted nets | cells | core | make target |
-|---|---|---|---|---|---|---|---|---|---|
-| gal_host | full size | 35,207 | +260 / +796 ps | +38 / +36 ps | 0 | 0 | 35,955 | 11,623 um2 | `pnr UNIT=gal_host` |
-| gal_dma | full size | 28,087 | +109 / +761 ps | +49 / +12 ps | 0 | 0 | 28,093 and 2 macros | 9,307 um2 | `pnr UNIT=gal_dma` |
-| gal_rrec | `list1-n64` (N up to 64, f/g width 16), two list engines | 127,666 | +317 / +746 ps | +64 / +40 ps | 0 | 0 | 21,963 | 6,835 um2 | `pnr UNIT=gal_rrec` |
-| gal_cons | laid out as its three largest parts below, each at `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits). Its own cells (build queue, pair split, banked schedule memories, about 26,500 at `enc-n128`) and gal_cons_params are not laid out | 137,839 | | | | | | | `synth SYNTH_TOP=gal_cons` |
-| gal_cons_rank | `enc-n128` | 55,227 | +368 / +842 ps | +59 / +38 ps | 0 | 0 | 29,301 | 9,675 um2 | `pnr UNIT=gal_cons_rank` |
-| gal_cons_pi | `enc-n128`, core utilization 16% for its 5,262 ports | 64,441 | +574 / +911 ps | +82 / +35 ps | 0 | 0 | 22,390 | 16,873 um2 | `pnr UNIT=gal_cons_pi` |
-| gal_cons_sched | `enc-n128` | 10,066 | +539 / +980 ps | +61 / +39 ps | 0 | 0 | 4,950 | 1,522 um2 | `pnr UNIT=gal_cons_sched` |
-| gal_tree | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 790,004 | +21 / +577 ps | +68 / +38 ps | 0 | 0 | 19,986 | 5,525 um2 | `pnr UNIT=gal_tree` |
-| gal_node | `list1-n128` | 588,137 | +82 / +700 ps | +56 / +42 ps | 0 | 0 | 31,689 | 8,956 um2 | `pnr UNIT=gal_node` |
-| gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | +151 / +708 ps | +62 / +32 ps | 0 | 0 | 34,846 | 9,516 um2 | `pnr UNIT=gal_crc` |
-| gal_sort | full size | 37,080 | +89 / +630 ps | +83 / +38 ps | 0 | 0 | 35,969 | 9,141 um2 | `pnr UNIT=gal_sort` |
-| gal_srch | full size, two list engines | 47,305 | +85 / +645 ps | +43 / +29 ps | 0 | 0 | 47,424 | 14,255 um2 | `pnr UNIT=gal_srch` |
-| gal_enc | laid out as its four parts below, each at full size. Its own 3,652 cells (front end, job and event queues) are not laid out | 97,154 | | | | | | | `synth SYNTH_TOP=gal_enc` |
-| gal_enc_load | full size | 23,195 | +102 / +359 ps | +52 / +30 ps | 0 | 0 | 22,029 | 6,448 um2 | `pnr UNIT=gal_enc_load` |
-| gal_enc_asm | full size | 20,025 | +275 / +818 ps | +69 / +40 ps | 0 | 0 | 19,253 | 5,533 um2 | `pnr UNIT=gal_enc_asm` |
-| gal_enc_xform | full size | 12,323 | +129 / +649 ps | +69 / +52 ps | 0 | 0 | 13,878 | 3,796 um2 | `pnr UNIT=gal_enc_xform` |
-| gal_enc_out | full size | 37,352 | +242 / +733 ps | +48 / +38 ps | 0 | 0 | 37,696 | 9,364 um2 | `pnr UNIT=gal_enc_out` |
+| unit | layout build | cells at full size | setup slack WC / BC | hold slack WC / BC | recovery slack WC / BC, removal slack WC / BC | DRC | unrouted nets | cells | core | SDC | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| gal_host | full size | 35,207 | +260 / +796 ps | +38 / +36 ps | not timed | 0 | 0 | 35,955 | 11,623 um2 | earlier | `pnr UNIT=gal_host` |
+| gal_dma | full size | 28,087 | +109 / +761 ps | +49 / +12 ps | not timed | 0 | 0 | 28,093 and 2 macros | 9,307 um2 | earlier | `pnr UNIT=gal_dma` |
+| gal_rrec | `list1-n64` (N up to 64, f/g width 16), two list engines | 127,666 | +317 / +746 ps | +64 / +40 ps | not timed | 0 | 0 | 21,963 | 6,835 um2 | earlier | `pnr UNIT=gal_rrec` |
+| gal_cons | laid out as its three largest parts below, each at `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits). Its own cells (build queue, pair split, banked schedule memories, about 26,500 at `enc-n128`) and gal_cons_params are not laid out | 137,839 |  |  |  |  |  |  |  |  | `synth SYNTH_TOP=gal_cons` |
+| gal_cons_rank | `enc-n128` | 55,227 | +368 / +842 ps | +59 / +38 ps | not timed | 0 | 0 | 29,301 | 9,675 um2 | earlier | `pnr UNIT=gal_cons_rank` |
+| gal_cons_pi | `enc-n128`, core utilization 16% for its 5,262 ports | 64,441 | +211 / +422 ps | +40 / +8 ps | +1010 / +1094 ps, +40 / +43 ps | 0 | 0 | 23,612 | 16,873 um2 | split | `pnr UNIT=gal_cons_pi` |
+| gal_cons_sched | `enc-n128` | 10,066 | +357 / +490 ps | +36 / +20 ps | +1006 / +1101 ps, +36 / +40 ps | 0 | 0 | 5,091 | 1,522 um2 | split | `pnr UNIT=gal_cons_sched` |
+| gal_tree | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 790,004 | +51 / +311 ps | +40 / +18 ps | +969 / +1072 ps, +40 / +40 ps | 0 | 0 | 20,085 | 5,525 um2 | split | `pnr UNIT=gal_tree` |
+| gal_node | `list1-n128` | 588,137 | +106 / +461 ps | +47 / +19 ps | +862 / +1029 ps, +47 / +40 ps | 0 | 0 | 31,801 | 8,956 um2 | split | `pnr UNIT=gal_node` |
+| gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | +151 / +708 ps | +62 / +32 ps | not timed | 0 | 0 | 34,846 | 9,516 um2 | earlier | `pnr UNIT=gal_crc` |
+| gal_sort | full size | 37,080 | +89 / +630 ps | +83 / +38 ps | not timed | 0 | 0 | 35,969 | 9,141 um2 | earlier | `pnr UNIT=gal_sort` |
+| gal_srch | full size, two list engines | 47,305 | +85 / +645 ps | +43 / +29 ps | not timed | 0 | 0 | 47,424 | 14,255 um2 | earlier | `pnr UNIT=gal_srch` |
+| gal_enc | laid out as its four parts below, each at full size. Its own 3,652 cells (front end, job and event queues) are not laid out | 97,154 |  |  |  |  |  |  |  |  | `synth SYNTH_TOP=gal_enc` |
+| gal_enc_load | full size | 23,195 | +34 / +262 ps | +40 / +23 ps | +906 / +1018 ps, +40 / +48 ps | 0 | 0 | 22,084 | 6,448 um2 | split | `pnr UNIT=gal_enc_load` |
+| gal_enc_asm | full size | 20,025 | +132 / +312 ps | +28 / +14 ps | +750 / +978 ps, +28 / +35 ps | 0 | 0 | 19,282 | 5,533 um2 | split | `pnr UNIT=gal_enc_asm` |
+| gal_enc_xform | full size | 12,323 | +97 / +514 ps | +22 / +15 ps | +1162 / +1161 ps, +22 / +34 ps | 0 | 0 | 15,899 | 3,796 um2 | split | `pnr UNIT=gal_enc_xform` |
+| gal_enc_out | full size | 37,352 | +242 / +733 ps | +48 / +38 ps | not timed | 0 | 0 | 37,696 | 9,364 um2 | earlier | `pnr UNIT=gal_enc_out` |
 
 ## Known issues
 
@@ -310,11 +315,14 @@ and `dv/formal/known_failures.txt`.
   the design review's findings DR16 and DR18 to DR20 have no test yet. Of
   its RTL only gal_rrec's channel deinterleaver (`gal_rrec_deint`) exists,
   with its unit test (`test-rrec-deint`), and no unit instantiates it yet.
-  Its staging memory of 8,192 six-bit LLRs is built from flip-flops, 338,893
-  cells with +57 ps at the port budgets of 834 ps in and 833 ps out
+  Its staging memory of 8,192 six-bit LLRs is built from flip-flops, 339,267
+  cells with +115 ps at the split port budgets
   (`synth SYNTH_TOP=gal_rrec_deint`), because each of its 16 banks of 3,456
   bits falls under the RAM wrapper's macro limit. It must move to macros
   before it is wired in.
+  Its unit test checks the read-out and write rates (`rrec_deint_rate`)
+  only from lane 0 with every input beat valid and the output always ready,
+  and its write check has not been seen to fail on a planted fault.
   The Verification chapter (section Uplink decoding) gives the plan of its
   tests. Of these only the case generator `dv/py/uci_cases.py` and its check
   (`test-uci-cases`, which decodes nothing) exist.
@@ -349,6 +357,20 @@ and `dv/formal/known_failures.txt`.
   test gives every code the repetition-mode default 0x5600, so its E = 432
   decodes run at a higher threshold than the punctured default 0x5500. It
   prints these figures and checks no bound, so `test-engine` passes.
+- Layouts against the split SDC. gal_tree, gal_node, gal_cons_pi,
+  gal_cons_sched, gal_enc_load, gal_enc_asm and gal_enc_xform were laid out
+  again with it and meet it at both corners, with recovery and removal
+  (Layout chapter, section Runs with the split budgets). gal_host, gal_dma,
+  gal_rrec, gal_crc, gal_sort, gal_srch, gal_enc_out and gal_cons_rank keep
+  their
+  layouts of the earlier SDC, whose port budgets did not add up across a
+  port and whose reset was a false path, and are not signed off until they
+  are laid out again. The layouts of the whole design's units take about
+  seven hours at two at a time on this machine.
+- RING_HEAD advances 4 to 16 clock edges after the last beat of a
+  descriptor read is accepted (Interface chapter, section Submission
+  rings). The bound comes from the RTL and a probe of gal_dma's read path,
+  and no committed test checks it.
 - `top.front_end_time` (listed) misses its budget of the gather's beats plus
   40 cycles, from the cycle gal_dma takes the hypothesis's gather request to
   its pair loaded, on one hypothesis at level 4 and one at level 16 in the
