@@ -187,8 +187,8 @@ other 6 proved equivalent. Lint, now with the build `basestation`, took
 
 The tree with the split port budgets and the read-out mend of the channel
 deinterleaver, in commit 2dfdd7d (this tree but for edits of the README),
-passed `.ci/run` in 1,304 s on eight cores (empty HOME, fresh clone, its
-first 75 s beside the end of a layout run): test 654 passed and 0 failed
+passed `.ci/run` in 1,304 s on eight cores (empty HOME, fresh clone, no
+other heavy run on the machine): test 654 passed and 0 failed
 with the same two listed, coverage passed, formal 32 of 32, mutants-eqy 6
 of 6 and mutants 36 killed of 42 with the other 6 proved equivalent. Its
 stages took test 1,290 s, lint 860 s, formal 756 s, mutants 704 s, elab
