@@ -2,6 +2,7 @@ module gal_rrec_deint_chk #(
     parameter int unsigned Lanes = 16,
     parameter int unsigned LlrW = 6,
     parameter int unsigned EMax = 8192,
+    parameter int unsigned ExcessW = 8,
     localparam int unsigned LaneW = $clog2(Lanes),
     localparam int unsigned CountW = $clog2(Lanes + 1),
     localparam int unsigned SegEW = $clog2(EMax + 1),
@@ -34,7 +35,9 @@ module gal_rrec_deint_chk #(
     input logic [  CountW-1:0] rd_count,
     input logic [ InHeldW-1:0] in_held,
     input logic [OutHeldW-1:0] out_held,
-    input logic [OutHeldW-1:0] reserved_q
+    input logic [OutHeldW-1:0] reserved_q,
+    input logic                in_over_q,
+    input logic [ ExcessW-1:0] in_excess_q
 );
 
   logic seg_take;
@@ -153,6 +156,13 @@ module gal_rrec_deint_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wr_count == '0 || rd_count == '0)
   else $error("gal_rrec_deint_chk: write and read walks active together");
 
+  // in_ready reads a copy of the input window's count beyond one beat
+  held_excess_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_over_q == (in_held > InHeldW'(Lanes))
+          && (!in_over_q || int'(in_excess_q) == int'(in_held) - int'(Lanes)))
+  else $error("gal_rrec_deint_chk: in_ready's held count differs from the input window's");
+
   windows_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_held <= InHeldW'(2 * Lanes) && out_held <= reserved_q
@@ -169,5 +179,6 @@ endmodule
 bind gal_rrec_deint gal_rrec_deint_chk #(
     .Lanes(Lanes),
     .LlrW (LlrW),
-    .EMax (EMax)
+    .EMax   (EMax),
+    .ExcessW(SideW)
 ) u_chk (.*);
