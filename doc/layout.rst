@@ -84,14 +84,16 @@ Targets
 
 After the flow, ``syn/pnr_corners.tcl`` loads the final database with the
 flow's own extracted parasitics and writes the worst setup, hold, recovery and
-removal slack at each corner, the nets of two or more pins with no wire, the cells (fillers,
-decaps and taps excluded), the macros, the core area and the utilization.
-``syn/pnr_report.py`` prints the row from that report, the router's DRC report
-and the stage logs. Run time is the sum of the stage logs' elapsed times, and
-memory is the largest peak of any stage. The script exits non-zero on a
-missing report, an unparsed line, a router DRC violation, an unrouted net, a
-corner with no recovery or removal path, or a negative slack at either
-corner.
+removal slack at each corner, the nets of two or more pins with no wire, the
+cells (fillers, decaps and taps excluded), the macros, the core area and the
+utilization. ``syn/pnr_report.py`` prints the row from that report, the
+router's DRC report and the stage logs. Run time is the sum of the stage logs'
+elapsed times, and memory is the largest peak of any stage. The script exits
+non-zero on a missing report, an unparsed line, a router DRC violation, an
+unrouted net, a corner with no recovery or removal path, or a negative slack
+at either corner. The worst setup slack is taken over every maximum check,
+recovery included, and the worst hold slack over every minimum check, removal
+included, so a hold figure equal to the removal figure is that of a reset pin.
 
 A unit's layout times its reset pins from the input delay that
 ``syn/constraint.sdc`` gives its ``rst_n``. The other side of that budget,
