@@ -186,7 +186,9 @@ other 6 proved equivalent. Lint, now with the build `basestation`, took
 708 s. That tree has not been run on two cores.
 
 The tree with the split port budgets and the read-out mend of the channel
-deinterleaver, in commit 2dfdd7d (this tree but for edits of the README),
+deinterleaver, in commit 2dfdd7d (this tree but for edits of the README and
+the Layout chapter and one assertion in gal_rrec_deint_chk, after which
+`test-rrec-deint` passed),
 passed `.ci/run` in 1,304 s on eight cores (empty HOME, fresh clone, no
 other heavy run on the machine): test 654 passed and 0 failed
 with the same two listed, coverage passed, formal 32 of 32, mutants-eqy 6
