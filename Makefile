@@ -10,7 +10,7 @@ YOSYS ?= yosys
 TOP := gal_top
 RTL_F := rtl/gal.f
 
-# a named build of gal_pkg from syn/builds.mk (make test-rrec LAYOUT_BUILD=n256), or its defines
+# a named build of gal_pkg from syn/builds.mk (make test-rrec LAYOUT_BUILD=n128), or its defines
 # given whole (BUILD_DEFINES="GAL_LIST_MAX=4"); full size when neither is given
 include syn/builds.mk
 LAYOUT_BUILD ?=
@@ -144,7 +144,7 @@ pnr-route:
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) RUN_LOG_NAME_STEM=corners
 	python3 syn/pnr_report.py $(PNR_WORK) $(UNIT) --target '`pnr-route UNIT=$(UNIT)`'
 
-# the README row of a finished run: make pnr-report UNIT=<module>
+# the layout row of a finished run: make pnr-report UNIT=<module>
 pnr-report:
 	python3 syn/pnr_report.py $(PNR_WORK) $(UNIT)
 

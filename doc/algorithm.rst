@@ -2046,8 +2046,7 @@ where S(v) is the sum of ceil(x / 16) over x = 1 to v, which is
 S(x - 1) to S(x) - 1 of every bank. Any 16 consecutive cells of a column or
 of a row lie in 16 different banks, so a cycle writes or reads up to 16
 cells with no bank conflict. A write cycle stops at the end of a column and
-a read cycle at the end of a row, which costs at most one cycle at each
-boundary.
+a read cycle at the end of a row.
 
 T and the last row come from two binary searches of 7 steps each over a
 constant table of t(t + 1)/2. T - 1 is the largest t with t(t + 1)/2 < E.
@@ -2178,17 +2177,17 @@ beat of the read-out.
      - 1,320
 
 The received span runs from the first received beat taken to the last, and
-its stalls are the cycles in it in which ``in_ready`` is low, leaving out the
-wait for the two searches. The read-out runs from the first beat out to the last, and
-its stalls are the cycles in it without a beat. Its limit is
-ceil(E / 16) + T. A boundary is counted when a column or row starts strictly
-inside an aligned group of 16 LLRs, in received order for the columns and in
-row order for the rows. The front end runs from the first received beat
-taken to the last beat out, and its budget is 2 x beats + 2T + 40. The
-budget also covers the rest of gal_rrec's fill behind the deinterleaver,
-which the table leaves out. A first beat that starts mid-beat adds one beat
-to the budget and no cycle. Over every length of the test the smallest
-margin is 20 cycles, at E = 1.
+its stalls are the cycles in it in which ``in_ready`` is low, leaving out
+the wait for the two searches. The read-out runs from the first beat out to
+the last, and its stalls are the cycles in it without a beat. Its limit is
+the bound of `Uplink rate recovery`_. A boundary is counted when a column or
+row starts strictly inside an aligned group of 16 LLRs, in received order
+for the columns and in row order for the rows. The front end runs from the
+first received beat taken to the last beat out, and its budget is
+2 x beats + 2T + 40. The budget also covers the rest of gal_rrec's fill
+behind the deinterleaver, which the table leaves out. A first beat that
+starts mid-beat can add one beat to the budget and adds no cycle. Over the 422
+segments of each of seeds 1 to 3 the smallest margin is 20 cycles, at E = 1.
 
 Uplink verdict and payload
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

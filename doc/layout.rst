@@ -41,7 +41,7 @@ unit gets the larger share of the cycle.
    * - ``rd_data`` (gal_enc_load to gal_enc_asm)
      - 934 ps
      - 733 ps
-     - as above, which leaves gal_enc_load 333 ps for its own part
+     - as above, which leaves gal_enc_load 534 ps for its own part
    * - ``crc_srch_verdict`` (gal_crc to gal_srch), all bits but the buffer field
      - 1,000 ps
      - 667 ps
@@ -55,12 +55,14 @@ unit gets the larger share of the cycle.
 
 The rst_n of a unit is core_rst_n, driven by the second flop of
 gal_rst_sync in gal_top. It falls asynchronously and rises on a clock edge,
-so its rise is timed like data. It has a maximum input delay of 500 ps and a
-minimum input delay of 50 ps, and every layout run checks recovery and
-removal at every reset pin of the unit at both corners. gal_top's own reset
-buffers must deliver the rise to each unit's rst_n within these limits. The
-only timing exception is a false path from gal_top's rst_n port, which meets
-only the clear pins of gal_rst_sync.
+so its rise is timed like data. It has a maximum input delay of 500 ps
+(``reset_max``) and a minimum input delay of 50 ps (``reset_min``), and ``make
+pnr`` checks recovery and removal at every reset pin of the unit at both
+corners. gal_top's own reset buffers must deliver the rise to each unit's
+rst_n within these limits, which ``make synth-top`` checks in the whole design
+(Synthesis chapter, section Reset release in the whole design). The only
+timing exception is a false path from gal_top's rst_n port, which meets only
+the clear pins of gal_rst_sync.
 
 Targets
 -------
@@ -94,12 +96,6 @@ unrouted net, a corner with no recovery or removal path, or a negative slack
 at either corner. The worst setup slack is taken over every maximum check,
 recovery included, and the worst hold slack over every minimum check, removal
 included, so a hold figure equal to the removal figure is that of a reset pin.
-
-A unit's layout times its reset pins from the input delay that
-``syn/constraint.sdc`` gives its ``rst_n``. The other side of that budget,
-the release of ``core_rst_n`` at every unit's ``rst_n`` between
-``reset_min`` and ``reset_max``, is checked in the whole design by ``make
-synth-top`` (Synthesis chapter, section Reset release in the whole design).
 
 Unit settings
 -------------
@@ -450,15 +446,17 @@ are not laid out.
 The cells are those of each part synthesized alone (Synthesis chapter,
 section Parts of gal_enc). The runs of the parts are in section Runs.
 
-Not every path between the parts starts and ends at a register.
-gal_enc_load selects its read data (``rd_data``) from the segment store by
-gal_enc_asm's read index (``rd_seg``, ``rd_index``) in the same cycle, so one
-path runs from a register of gal_enc_asm through gal_enc_load and back into
-gal_enc_asm. Each layout times its own share of that path against the port
-delays, and gal_enc_load's share between its ports has 667 ps. No run times
-the whole path after layout, because the parts are not linked. In synthesis
-gal_enc_load alone had +328 ps on it, its worst slack, and in gal_enc whole
-no path into gal_enc_asm's registers had less than +690 ps.
+Not every path between the parts starts and ends at a register. gal_enc_load
+selects its read data (``rd_data``) from the segment store by gal_enc_asm's
+read index (``rd_seg``, ``rd_index``) in the same cycle, so one path runs from
+a register of gal_enc_asm through gal_enc_load and back into gal_enc_asm. Each
+layout times its own share of that path against the port delays of the table
+at the top of this chapter. That share is the worst setup path of
+gal_enc_load's layout, with +34 ps at WC. No run times the whole path after
+layout, because the parts are not linked. In synthesis with the earlier SDC,
+which left 667 ps between the ports, gal_enc_load alone had +328 ps on it, its
+worst slack, and in gal_enc whole no path into gal_enc_asm's registers had
+less than +690 ps.
 
 gal_enc_xform drives both codeword buffers (2,048 bits) to its ports and
 gal_enc_out reads them, so each of the two has more than 2,100 ports. At the
@@ -478,13 +476,14 @@ Runs with the split budgets
 ---------------------------
 
 Each run below was made with ``make pnr UNIT=<module>`` and four threads
-(``NUM_CORES=4``) on a clone of the tree at a70f4f7, with the SDC described
-at the top of this chapter. Two layouts ran side by side on the eight cores,
-with testbench builds, simulations and syntheses of other work beside them.
-The RTL of these units is the same as in their earlier runs below. Recovery
-and removal are those of the reset pins, timed from the input delay of
-``rst_n``. ``make gate-reset UNIT=<module>`` passes on the final netlist of
-each.
+(``NUM_CORES=4``) on a clone of the tree at a70f4f7, with the SDC described at
+the top of this chapter. Two layouts ran side by side on the eight cores, with
+testbench builds, simulations and syntheses of other work beside them. The RTL
+of these units is that of their earlier runs below, but for comments and for
+gal_tree's buffer index widths, which are now taken from gal_pkg at the same
+values. Recovery and removal are those of the reset pins, timed from the input
+delay of ``rst_n``. ``make gate-reset UNIT=<module>`` passes on the final
+netlist of each.
 
 .. list-table::
    :header-rows: 1

@@ -7,8 +7,9 @@ corner with a 1,667 ps clock and the port budgets of ``syn/constraint.sdc``
 instances one level below the unit. The unit rows of this chapter, but for
 the channel deinterleaver, were timed with an earlier SDC that gave every
 data port 500 ps of the cycle outside the unit, on inputs and on outputs
-alike, and they have not been timed again with the split budgets. The
-layout runs of the Layout chapter say which SDC each was made with.
+alike. Of the later runs with the split budgets, this chapter gives only the
+whole-design figures at ``top-small`` (section Whole design at top-small).
+The layout runs of the Layout chapter say which SDC each was made with.
 
 ``make synth-top`` signs off the whole design from these netlists. It runs
 ``make synth`` for every unit whose netlist is missing or older than its
@@ -16,23 +17,23 @@ sources, one unit at a time, and synthesizes gal_top's own cells (the reset
 synchronizer) with the ten units as black boxes. gal_engine is flattened into
 that netlist, so the units of list engine e are named
 ``g_engine[e].u_engine.u_tree`` and so on, and the report gives each engine's
-units a row of their own. A unit named in
-``SYNTH_KEEP`` is timed from the netlist it has, and the target stops if that
-netlist is missing. OpenSTA then reads all eleven netlists with the
-slow-corner libraries and the macro libraries, links them at gal_top and
-applies ``syn/constraint.sdc`` at gal_top's ports, so a path between two units
-is timed register to register. ``syn/top_report.py`` prints the worst setup
-slack, the cells and area of every unit and of its parts as linked, the 20
-worst endpoints of paths that cross a unit boundary (one search through all
-unit pins rather than one for each side of each unit, to keep the run short), the
-20 worst endpoints of the design, the release of ``rst_n`` at every unit
-(section Reset release in the whole design), and the RTL commit of every
-netlist with the sources that differ from it in the tree that runs the
-report. The slack of each unit alone is taken from its own ``make synth``
-report, and a unit whose report is missing is listed as not timed alone. The script exits
-non-zero on a missing netlist or report section, an unparsed line, a linked
-cell count that differs from the sum of the parts or from a unit's own
-report, a negative setup slack or a reset release outside its budget.
+units a row of their own. A unit named in ``SYNTH_KEEP`` is timed from the
+netlist it has, and the target stops if that netlist is missing. OpenSTA then
+reads all eleven netlists with the slow-corner libraries and the macro
+libraries, links them at gal_top and applies ``syn/constraint.sdc`` at
+gal_top's ports, so a path between two units is timed register to register.
+``syn/top_report.py`` prints the worst setup slack, the cells and area of
+every unit and of its parts as linked, the 20 worst endpoints of paths that
+cross a unit boundary (one search through all unit pins rather than one for
+each side of each unit, to keep the run short), the 20 worst endpoints of the
+design, the release of ``rst_n`` at every unit (section Reset release in the
+whole design), and the RTL commit of every netlist with the sources that
+differ from it in the tree that runs the report. The slack of each unit alone
+is taken from its own ``make synth`` report, and a unit whose report is
+missing is listed as not timed alone. The target fails on a missing netlist or
+report section, an unparsed line, a linked cell count that differs from the
+sum of the parts or from a unit's own report, a negative setup slack or a
+reset release outside its budget.
 
 .. list-table::
    :header-rows: 1
@@ -140,13 +141,15 @@ gal_enc. The list engine units are synthesized once and linked twice, as
 
 ``make synth-top`` was run again on a later tree (4b0d4b3), with the
 overlapped build pipeline of gal_cons and the buffer index widths taken from
-``gal_pkg``, every unit synthesized from that tree. It linked 3,551,912
-cells and 422,970 um^2 with a worst setup slack of +19 ps and no negative
-slack, at the same gal_node path, and +292 ps on the worst path between
-units, with 308 s of OpenSTA and 11.6 GB at most. Its gal_cons netlist has
-the cells of the gal_cons row above. gal_cons_rank's walk row was changed after it for timing
-only and is not in that run. The paragraph below gives the earlier run, of
-the release 1.1 RTL.
+``gal_pkg``, every unit synthesized from that tree. It linked 3,551,912 cells
+and 422,970 um^2 with a worst setup slack of +19 ps and no negative slack, at
+the same gal_node path, and +292 ps on the worst path between units, with
+308 s of OpenSTA and 11.6 GB at most. Its gal_cons netlist has the cells of the
+gal_cons row above. Later changes are not in that run: the walk row and the
+reset of the beat number and last flag of gal_cons_rank, the downlink clamp of
+gal_cons_params and the slot routing of gal_rrec for the build
+``basestation``, and the channel deinterleaver, which no unit instantiates.
+The paragraph below gives the earlier run, of the release 1.1 RTL.
 
 ``make synth-top SYNTH_KEEP=<all ten units>`` linked 3,507,970 cells, the
 sum of the units' own reports with each list engine unit counted twice and
@@ -201,7 +204,7 @@ SDC):
    * - ports to the first register (earlier run)
      - gal_tree
      - +528 ps
-   * - register to register (f/g stages, pointers, partial sums; the unit's worst path in the table above)
+   * - register to register (f/g stages, pointers and partial sums), the unit's worst path in the table above
      - gal_tree
      - +262 ps
    * - registers to the node LLR ports (earlier run)
@@ -217,13 +220,11 @@ SDC):
 Reset release in the whole design
 ---------------------------------
 
-The ``rst_n`` of every unit is ``core_rst_n``, the output of the second flop
-of gal_rst_sync in gal_top. It falls with the board reset, asynchronously,
-and rises on a clock edge. Each unit is laid out with this rise as an input
-delay of at most ``reset_max`` (500 ps) and at least ``reset_min`` (50 ps)
-after the clock at a register of the unit, both from ``syn/constraint.sdc``.
-``make synth-top`` checks that gal_top delivers the rise within these
-limits. The check runs after the setup report, which it leaves unchanged.
+Each unit is laid out with the rise of its ``rst_n`` (``core_rst_n`` from
+gal_rst_sync) as an input delay between ``reset_min`` and ``reset_max`` of
+``syn/constraint.sdc`` (Layout chapter). ``make synth-top`` checks that
+gal_top delivers the rise within these limits. The check runs after the setup
+report, which it leaves unchanged.
 
 Before placement the reset nets inside the units are not buffered, so
 ``core_rst_n`` drives every reset pin of the design from one inverter. At
@@ -261,14 +262,15 @@ libraries, read as minimum libraries with ``bc_wc`` analysis, the earliest.
      - WC and BC
      - no negative slack
 
-The target fails on a value outside these limits. It also fails when a
-unit instance has no ``rst_n`` pin, the pin is open in gal_top, no rise
-launched by the clock reaches the pin, no path leads from a register of
-gal_top through it, or the report has no reset section. gal_top's own
-registers are the two flops of the synchronizer. Their clear is the board
-reset, which is a false path in ``syn/constraint.sdc``, so the last row of
-the table has no path at this RTL and applies only to a register that
-``core_rst_n`` resets.
+The target fails on a value outside these limits. It also fails when the SDC
+sets no ``reset_max`` or ``reset_min``, the flow's port buffer cell or
+fast-corner libraries cannot be found, a unit instance has no ``rst_n`` pin,
+the pin is open in gal_top, no rise launched by the clock reaches the pin, no
+path leads from a register of gal_top through it, or the report has no reset
+section. gal_top's own registers are the two flops of the synchronizer. Their
+clear is the board reset, which is a false path in ``syn/constraint.sdc``, so
+the last row of the table has no path at this RTL and applies only to a
+register that ``core_rst_n`` resets.
 
 The check does not cover the following:
 
@@ -283,7 +285,7 @@ The check does not cover the following:
   has at its ``rst_n`` was not read for this check, and a larger one
   presents a larger input load, which delays the rise at every unit.
 - The reset pins inside a unit are not timed here. Each unit's layout times
-  them from its own ``rst_n`` (Layout chapter, section Targets).
+  them from its own ``rst_n`` (Layout chapter).
 - The fall of ``core_rst_n`` is asynchronous and is not timed.
 - Data paths are still timed at the slow corner only, with no hold check.
 
@@ -382,11 +384,13 @@ so the gal_rrec rows of this chapter do not contain it.
      - 9,455
      - 1,058
 
-To meet these budgets the read walk and the output window use ``out_ready``
-only to select between results already summed and shifted, and ``in_ready``
-is formed from registers of the rows left in the column and of the held count
-beyond one beat, updated from the same next values as the column walk and
-the input window.
+To meet these budgets ``out_ready`` selects the read count of the row walk
+between two counts formed from registers, and in the output window it
+selects the kept count and the kept slots after the subtraction and the
+shift. The kept count still places the LLRs of a read behind the kept
+slots. ``in_ready`` is formed from the register of the rows left in the
+column and from registers of the held count beyond one beat, updated from
+the next count of the input window.
 
 Each bank is 576 words of 6 bits (3,456 bits), under the 4,096 bits above
 which the RAM wrapper maps an array to macros, so the banks are flip-flops,

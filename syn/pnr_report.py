@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Print the README layout row of one finished `make pnr` run."""
+"""Print the layout row of one finished `make pnr` run."""
 
 import argparse
 import re

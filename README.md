@@ -165,49 +165,34 @@ deliverable layout of the requirements, which comes after the paragraph that
 names `tests/cases/`, places the test-input folders under `dv/`. No file is
 taken from elsewhere, so there is no fixtures folder.
 
-The last full `.ci/run`, of commit eb21e2b (this tree but for edits of the
-README), passed in 997 s on all eight cores of an otherwise idle machine
-(empty HOME, fresh clone, cold build folder), with about 5,240 s of
-processor time: test 645 passed and 0 failed with `top.front_end_time` and
-`top.search_noise_time` listed, coverage passed, formal 32 of 32,
-mutants-eqy 6 of 6, and mutants killed 36 of 42 rows with the other 6
-proved equivalent. Its stages took, in wall and processor time, test 990 s
-and 2,505 s, lint 575 s and 316 s, formal 579 s and 678 s, mutants 512 s
-and 1,365 s, elab 408 s and 218 s, mutants-eqy 117 s and 142 s, and
-coverage 4 s and 4 s.
+The last full `.ci/run`, of commit 2dfdd7d (this tree but for edits of the
+documents and of three comments of the Makefile and `syn/pnr_report.py`, and
+one assertion in gal_rrec_deint_chk, after which `test-rrec-deint` passed),
+passed in 1,304 s on all eight cores (empty HOME, fresh clone, no other
+heavy run on the machine), with about 7,010 s of processor time: test 654
+passed and 0 failed with `top.front_end_time` and `top.search_noise_time`
+listed, coverage passed, formal 32 of 32, mutants-eqy 6 of 6, and mutants
+killed 36 of 42 rows with the other 6 proved equivalent. Its stages took, in
+wall and processor time, test 1,290 s and 3,402 s, lint 860 s and 507 s,
+formal 756 s and 848 s, mutants 704 s and 1,789 s, elab 533 s and 267 s,
+mutants-eqy 165 s and 193 s, and coverage 5 s and 5 s.
 
-The uplink work after it (the specification of UCI_DECODE, the C model's
-uplink decoding, the build `basestation`, the channel deinterleaver and the
-uplink case generator), in commit 0fb55cf, passed `.ci/run` in 1,024 s on
-eight cores (empty HOME, fresh clone), with about 5,590 s of processor time:
-test 651 passed and 0 failed with the same two listed, coverage passed,
-formal 32 of 32, mutants-eqy 6 of 6 and mutants 36 killed of 42 with the
-other 6 proved equivalent. Lint, now with the build `basestation`, took
-708 s. That tree has not been run on two cores.
-
-The tree with the split port budgets and the read-out mend of the channel
-deinterleaver, in commit 2dfdd7d (this tree but for edits of the README and
-the Layout chapter and one assertion in gal_rrec_deint_chk, after which
-`test-rrec-deint` passed),
-passed `.ci/run` in 1,304 s on eight cores (empty HOME, fresh clone, no
-other heavy run on the machine): test 654 passed and 0 failed
-with the same two listed, coverage passed, formal 32 of 32, mutants-eqy 6
-of 6 and mutants 36 killed of 42 with the other 6 proved equivalent. Its
-stages took test 1,290 s, lint 860 s, formal 756 s, mutants 704 s, elab
-533 s and mutants-eqy 165 s of wall time. It has not been run on two cores.
-
-On two cores (`taskset -c 0,1` and `JOBS=2`, fresh clone of eb21e2b, empty
-HOME, the other six cores running builds and unit tests of other work)
-`.ci/run` passed in 2,732 s (46 minutes) with about 5,320 s of processor
-time: test 645 passed and 0 failed with `top.front_end_time` and
-`top.search_noise_time` listed, coverage passed, formal 32 of 32,
-mutants-eqy 6 of 6, and mutants killed 36 of 42 rows with the other 6 proved
-equivalent. Its stages took, in wall and processor time, test 2,726 s and
-2,523 s, mutants 2,705 s and 1,412 s, formal 1,491 s and 710 s, lint 1,475 s
-and 327 s, elab 692 s and 212 s, mutants-eqy 162 s and 130 s, and coverage
-4 s and 3 s. The test stage, most of it the top-level testbench build and
-its tests, and the mutant rows that wait for it set the wall time. The
-Verification chapter (section CI time) gives the cost of each step.
+This tree has not been run on two cores. The last two-core run is of
+eb21e2b, before the uplink work (the specification of UCI_DECODE, the C
+model's uplink decoding, the build `basestation`, the channel deinterleaver
+and the uplink case generator) and the split port budgets. On two cores
+(`taskset -c 0,1` and `JOBS=2`, fresh clone, empty HOME, the other six cores
+running builds and unit tests of other work) it passed `.ci/run` in 2,732 s
+(46 minutes) with about 5,320 s of processor time, against 997 s and about
+5,240 s on eight cores: test 645 passed and 0 failed with the same two
+listed, coverage passed, formal 32 of 32, mutants-eqy 6 of 6, and mutants
+killed 36 of 42 rows with the other 6 proved equivalent. Its stages took, in
+wall and processor time, test 2,726 s and 2,523 s, mutants 2,705 s and
+1,412 s, formal 1,491 s and 710 s, lint 1,475 s and 327 s, elab 692 s and
+212 s, mutants-eqy 162 s and 130 s, and coverage 4 s and 3 s. The test
+stage, most of it the top-level testbench build and its tests, and the
+mutant rows that wait for it set the wall time. The Verification chapter
+(section CI time) gives the cost of each step.
 
 ## Measured results
 
@@ -247,45 +232,39 @@ Each unit is synthesized alone at full size by `make synth
 SYNTH_TOP=<module>` at the slow corner with a 1,667 ps clock, and `make
 synth-top` times the whole design from the ten unit netlists and gal_top's
 own netlist, so that a path between two units is timed register to
-register. With every netlist synthesized from one tree at two list engines
-(this tree but for the later timing change of gal_cons_rank's walk row,
-which gal_cons alone was synthesized with at the build `top-small`, and the
-read-out mend of the channel deinterleaver, which no unit instantiates) and
-the earlier SDC, whose 500 ps at every port of gal_top was the same on
-inputs and outputs and whose run had no reset check, the whole design has a worst setup slack of +19 ps with no negative slack
+register. With every netlist synthesized at two list engines from the tree
+of 4b0d4b3 and timed with the earlier SDC, whose 500 ps at every port of
+gal_top was the same on inputs and outputs and whose run had no reset check,
+the whole design has a worst setup slack of +19 ps with no negative slack
 (gal_node's prep-to-SPC path in either list engine, the same as the unit
 alone), +292 ps on the worst path that crosses a unit boundary
-(gal_tree_exec to gal_node_prep), 3,551,912 cells and 422,970 um2.
-gal_cons alone has +462 ps with 137,839 cells. OpenSTA took 308 s and
-11.6 GB. The Synthesis chapter has every unit's slack, cells, area and
-netlist commit, and the list-step loop stage by
-stage.
+(gal_tree_exec to gal_node_prep), 3,551,912 cells and 422,970 um2. That
+tree comes before the walk row and reset changes of gal_cons_rank, the
+base-station changes of gal_cons_params and gal_rrec, and the channel
+deinterleaver, which no unit instantiates. gal_cons alone has +462 ps with
+137,839 cells. OpenSTA took 308 s and 11.6 GB. The Synthesis chapter has
+every unit's slack, cells, area and netlist commit, and the list-step loop
+stage by stage.
 
 ## Layout
 
 `make pnr UNIT=<module>` takes one unit through the stock OpenROAD flow on
 ASAP7 at 1,667 ps from the one config `syn/config.mk` and the one SDC
 `syn/constraint.sdc`, at the slow (WC) and fast (BC) corners. The SDC
-splits the cycle at every port between the two units that it joins, so that
-the maximum output delay of the driving unit and the maximum input delay of
-the receiving unit add up to the period (600 ps in and 1,067 ps out by
-default, with other shares at the few ports that a unit passes on in the
-same cycle), and the receiving unit's minimum input delay of 50 ps is the
-driving unit's minimum output delay of -50 ps. Each unit's rst_n, the
-release from gal_top's reset synchronizer, has input delays of 50 to 500 ps
-and is checked for recovery and removal. Delays are referred to the clock
-pin of a register of the unit, because the units on both sides of a port
-hang on the same clock tree. `syn/pnr_report.py` prints a unit's row and
-fails on a missing report, an unparsed line, a DRC violation, an unrouted
-net, a corner without a recovery or removal path or a negative slack. Units past 40,000 cells at
-full size are laid out at a layout build, a named set of defines in
-`syn/builds.mk` that lowers the base sizes of `rtl/gal_pkg.sv`, from which
-every width and table is derived. gal_enc has no build under 40,000 cells
-and is laid out unit by unit, each of its four parts at full size with the
-ports of a unit, and so is gal_cons, each of its three largest parts at
-`enc-n128`. `make gate-reset` passes on the final netlist of every
-routed unit and part. The Layout chapter gives the builds, the
-tests that each build passes and every run in detail.
+splits the cycle at every port between the driving and the receiving unit,
+so that their maximum delays add up to the period, gives minimum delays on
+every port, and times the release of each unit's rst_n from gal_top's reset
+synchronizer for recovery and removal (Layout chapter). `syn/pnr_report.py`
+prints a unit's row and fails on a DRC violation, an unrouted net or a
+negative slack at either corner. Units past 40,000 cells at full size are
+laid out at a layout build, a named set of defines in `syn/builds.mk` that
+lowers the base sizes of `rtl/gal_pkg.sv`, from which every width and table
+is derived. gal_enc has no build under 40,000 cells and is laid out unit by
+unit, each of its four parts at full size with the ports of a unit, and so
+is gal_cons, each of its three largest parts at `enc-n128`. `make
+gate-reset` passes on the final netlist of every routed unit and part. The
+Layout chapter gives the builds, the tests that each build passes and every
+run in detail.
 
 The rows marked split were laid out with the SDC above. The others were
 laid out with an earlier SDC, which gave every data port 500 ps in and out
@@ -469,12 +448,13 @@ and `dv/formal/known_failures.txt`.
   placement, where the row select of the walk table drives 151 loads from
   one unbuffered inverter. That build is not laid out, and gal_cons_rank
   routed at `enc-n128` has +368 ps at WC. At full size it has +462 ps.
-- Layout: gal_tree's setup slack at WC is +21 ps, on the path from the
-  partial-sum level register to the LLR stage memory. gal_enc's own 3,652
-  cells are not laid out, and its parts are timed each against the port
-  delays, so the one path that runs from gal_enc_asm through gal_enc_load
-  and back into gal_enc_asm in a cycle is not timed whole after layout (it
-  has +690 ps or more in gal_enc's synthesis).
+- Layout: gal_enc_load's setup slack at WC is +34 ps, on the path from its
+  read index ports to its read data ports. gal_tree's is +51 ps, on the path
+  from the partial-sum level register to the LLR stage memory. gal_enc's own
+  3,652 cells are not laid out, and its parts are timed each against the
+  port delays, so the one path that runs from gal_enc_asm through
+  gal_enc_load and back into gal_enc_asm in a cycle is not timed whole after
+  layout (it has +690 ps or more in gal_enc's synthesis).
 - Proofs: the gal_sort slot and selection checks are proved only on small
   instances of its core (L = 2 with 8 candidates, L = 4 with 16 candidates
   and 4-bit metrics), at L = 4 through lemma tasks that gal_sort_chk does not
