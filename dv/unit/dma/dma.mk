@@ -1,6 +1,6 @@
 DMA_BUILD := $(BUILD)/dma
-DMA_TESTS := directed outstanding in_flight page gather gather_rate gather_latency read_errors \
-  error_clients write_errors random reset stall stall_gather fairness
+DMA_TESTS := directed outstanding in_flight page gather gather_rate gather_queue gather_latency \
+  read_errors error_clients write_errors random reset stall stall_gather fairness
 DMA_SEEDS := 1 2 3
 DMA_VFLAGS := --binary --timing --assert -j $(UNIT_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module gal_dma_tb

@@ -7,6 +7,7 @@ module gal_dma_tb;
   localparam int unsigned WatchdogCycles = 400000;
   localparam beat_addr_t WriteBase = 64'h10_0000_0000 >> 4;
   localparam int unsigned GatherRateSlack = 4;
+  localparam int unsigned GatherQueueSlack = 1;
   localparam int unsigned HostLatencyMax = 120;
   localparam int unsigned GatherEdge[11] = '{1, 15, 16, 17, 31, 33, 255, 256, 257, 8191, 8192};
 
@@ -715,6 +716,38 @@ module gal_dma_tb;
     end
   endtask
 
+  // three gathers queued back to back, alone and beside descriptor reads, stream at the rate of
+  // the read channel with no gap between gathers
+  task automatic test_gather_queue();
+    u_mem.in_order = 1'b1;
+    for (int pass = 0; pass < 4; pass++) begin
+      int unsigned blocks;
+      int unsigned read_beats;
+      longint unsigned span;
+      blocks = (pass % 2 == 0) ? 4 : 1;
+      read_beats = 3 * blocks * ((CceLlrs + GatherLanes - 1) / GatherLanes);
+      llr_beats = 0;
+      for (int index = 0; index < 3; index++) begin
+        gather(64'h4000 + beat_addr_t'(index) * 64'h100, 1'b1, CceLlrs * blocks);
+      end
+      if (pass >= 2) begin
+        for (int index = 0; index < 6; index++) begin
+          read(DMA_RD_HOST, 64'h9000 + beat_addr_t'(index) * 4, DescBeats);
+        end
+        read_beats += 6 * DescBeats;
+      end
+      wait_drained("gathers back to back");
+      span = llr_last_cycle - llr_first_cycle + 1;
+      $display("gather queue of 3 x %0d blocks, %0d descriptor reads: %0d beats in %0d cycles",
+               blocks, (pass >= 2) ? 6 : 0, llr_beats, span);
+      $display("gather queue read beats: %0d", read_beats);
+      if (span > read_beats + ((pass >= 2) ? GatherRateSlack : GatherQueueSlack)) begin
+        fail($sformatf("gathers back to back took %0d cycles for %0d read beats", span,
+                       read_beats));
+      end
+    end
+  endtask
+
   // one large gather alone fills every read id, whatever the latency
   task automatic test_in_flight();
     int unsigned latency[3] = '{0, 40, 100};
@@ -943,6 +976,7 @@ module gal_dma_tb;
       "gather": test_gather();
       "gather_rate": test_gather_rate();
       "gather_latency": test_gather_latency();
+      "gather_queue": test_gather_queue();
       "in_flight": test_in_flight();
       "stall_gather": test_stall_gather();
       "error_clients": test_error_clients();
