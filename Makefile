@@ -14,6 +14,11 @@ RTL_F := rtl/gal.f
 # given whole (BUILD_DEFINES="GAL_LIST_MAX=4"); full size when neither is given
 include syn/builds.mk
 LAYOUT_BUILD ?=
+ifneq ($(LAYOUT_BUILD),)
+ifeq ($(origin BUILD_DEFINES_$(LAYOUT_BUILD)),undefined)
+$(error LAYOUT_BUILD=$(LAYOUT_BUILD) is not a build of syn/builds.mk)
+endif
+endif
 BUILD_DEFINES ?= $(BUILD_DEFINES_$(LAYOUT_BUILD))
 BUILD_VFLAGS = $(addprefix +define+,$(BUILD_DEFINES))
 
