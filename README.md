@@ -511,3 +511,10 @@ and `dv/formal/known_failures.txt`.
   for that build.
 - gal_enc gives fewer than 32 coded bits in a cycle at the end of a segment,
   where the last two columns hold fewer than 32 cells between them.
+- gal_enc_out takes the next job only after the write response and done of
+  the job before it, and then builds that job's row table (two rows a cycle
+  over max(T, 32) rows, up to 64 cycles) before it outputs a segment. A
+  segment of the next job that is already transformed waits for the flush,
+  the response and the table. The 32 coded bits per cycle of the Uplink
+  encoder chapter are measured on one job (`test-enc` (enc_rate)), and no
+  test measures the write stream over a run of back-to-back jobs.
