@@ -15,6 +15,19 @@ of 50 ps, and the driving unit must provide it through a minimum output delay
 of -50 ps. Most unit outputs leave a register, so by default the receiving
 unit gets the larger share of the cycle.
 
+Inside gal_cons and gal_enc the parts take the same budgets at their ports,
+but some connections between two parts pass through the unit's own cells,
+which are not laid out. gal_enc_asm's ``idle`` reaches its own
+``start_valid`` through gal_enc's start logic, and gal_host's
+``host_enc_abort`` reaches the start inputs of gal_enc_load and gal_enc_asm
+through gal_enc's abort select. gal_cons_rank's ``idle`` and gal_cons_pi's
+``busy`` reach the start inputs of all three parts of gal_cons through its
+build queue logic, and gal_cons_sched's ``info_ready`` reaches gal_cons_rank's
+``beat_ready`` through a select. Such a path has the two default budgets,
+1,667 ps in all, and nothing is left for the cells between. These paths are
+timed only before placement, in ``make synth SYNTH_TOP=gal_cons``, ``make
+synth SYNTH_TOP=gal_enc`` and ``make synth-top``.
+
 .. list-table::
    :header-rows: 1
 
@@ -45,8 +58,9 @@ unit gets the larger share of the cycle.
    * - ``crc_srch_verdict`` (gal_crc to gal_srch), all bits but the buffer field
      - 1,000 ps
      - 667 ps
-     - gal_crc forms the payload and metric bits late, and gal_srch uses
-       them shallowly
+     - before placement the read select of gal_crc's verdict queue drives
+       about 120 loads from one cell, and gal_srch stores most of these bits
+       with little logic
    * - the buffer field of ``crc_srch_verdict`` (its top bit for each list
        engine)
      - 600 ps
@@ -60,9 +74,12 @@ so its rise is timed like data. It has a maximum input delay of 500 ps
 pnr`` checks recovery and removal at every reset pin of the unit at both
 corners. gal_top's own reset buffers must deliver the rise to each unit's
 rst_n within these limits, which ``make synth-top`` checks in the whole design
-(Synthesis chapter, section Reset release in the whole design). The only
-timing exception is a false path from gal_top's rst_n port, which meets only
-the clear pins of gal_rst_sync.
+(Synthesis chapter, section Reset release in the whole design). The parts of
+gal_cons and gal_enc take the same input delay, although their rst_n comes
+from the unit's rst_n through the unit's own reset buffers, which are not
+laid out and have no share of this budget. The only timing exception is a
+false path from gal_top's rst_n port, which meets only the clear pins of
+gal_rst_sync.
 
 Targets
 -------
@@ -91,11 +108,14 @@ cells (fillers, decaps and taps excluded), the macros, the core area and the
 utilization. ``syn/pnr_report.py`` prints the row from that report, the
 router's DRC report and the stage logs. Run time is the sum of the stage logs'
 elapsed times, and memory is the largest peak of any stage. The script exits
-non-zero on a missing report, an unparsed line, a router DRC violation, an
-unrouted net, a corner with no recovery or removal path, or a negative slack
-at either corner. The worst setup slack is taken over every maximum check,
-recovery included, and the worst hold slack over every minimum check, removal
-included, so a hold figure equal to the removal figure is that of a reset pin.
+non-zero on a missing report, an unparsed or repeated line, a router DRC
+violation, an unrouted net, a corner with no recovery or removal path, a
+negative slack at either corner, a corner report older than the final
+database, or a log of stages 1 to 5 newer than it, which a run started again
+after the last finished one leaves. The worst setup slack is taken over every
+maximum check, recovery included, and the worst hold slack over every minimum
+check, removal included, so a hold figure equal to the removal figure is that
+of a reset pin.
 
 Unit settings
 -------------

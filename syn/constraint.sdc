@@ -30,8 +30,9 @@ set_output_delay -min $output_min -clock clk -reference_pin $clock_reference [al
 # connections split otherwise, as driving unit, receiving unit, ports and the receiving unit's
 # share. gal_tree passes crc_tree_stop and crc_tree_room on to tree_node_go, and gal_enc_load
 # answers rd_seg and rd_index on rd_data, in the same cycle, so each of these units keeps room
-# between its own two budgets. gal_srch decodes the buffer field of a verdict, its top bit,
-# deeper than the rest, which gal_crc drives late
+# between its own two budgets. before placement the read select of gal_crc's verdict queue
+# drives about 120 loads from one cell, so gal_srch gives part of its side of a verdict to
+# gal_crc. the buffer field, the top bit, picks the pair in gal_srch and keeps the default split
 set port_shares {
   gal_crc gal_tree {crc_tree_stop crc_tree_room} 400
   gal_tree gal_node {tree_node_go} 800
@@ -67,18 +68,31 @@ proc verdict_buffer_bits { } {
   return $buffer_bits
 }
 
+# a share whose port is missing on one side would leave the other side's budget unmatched, and
+# OpenSTA takes an empty port list without a word, so the unit stops here instead
+proc share_bits { name } {
+  set bits [port_bits $name]
+  if { ![llength $bits] } {
+    error "[current_design] has no port $name for its share in syn/constraint.sdc"
+  }
+  return $bits
+}
+
 set design [current_design]
 foreach { driver receiver names share } $port_shares {
   foreach name $names {
     if { $design eq $receiver } {
-      set_input_delay -max $share -clock clk -reference_pin $clock_reference [port_bits $name]
+      set_input_delay -max $share -clock clk -reference_pin $clock_reference [share_bits $name]
     } elseif { $design eq $driver } {
       set_output_delay -max [expr { $clk_period - $share }] -clock clk \
-        -reference_pin $clock_reference [port_bits $name]
+        -reference_pin $clock_reference [share_bits $name]
     }
   }
 }
 set buffer_bits [verdict_buffer_bits]
+if { $design in {gal_crc gal_srch} && ![llength $buffer_bits] } {
+  error "$design has no buffer field in crc_srch_verdict for its share in syn/constraint.sdc"
+}
 if { [llength $buffer_bits] && $design eq "gal_srch" } {
   set_input_delay -max $input_max -clock clk -reference_pin $clock_reference $buffer_bits
 } elseif { [llength $buffer_bits] && $design eq "gal_crc" } {

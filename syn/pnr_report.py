@@ -10,7 +10,8 @@ CORNER_LINE = re.compile(r"slack (setup|hold|recovery|removal) (\w+) (-?\d+(?:\.
 VALUE_LINE = re.compile(r"(unrouted_nets|cells|macros|core_area|utilization) (\d+(?:\.\d+)?)$")
 ELAPSED_LINE = re.compile(
     r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .*Peak memory: (\d+)KB\.")
-DRC_ENTRY = re.compile(r"^\s*violation type:", re.MULTILINE)
+DRC_ENTRY = re.compile(r"violation type: \S.*$")
+DRC_DETAIL = re.compile(r"\s+(srcs:|bbox = ).*$")
 
 
 class ReportError(Exception):
@@ -31,10 +32,14 @@ def corner_figures(text, path):
             continue
         match = CORNER_LINE.match(line)
         if match:
+            if (match[1], match[2]) in slack:
+                raise ReportError(f"{path}:{number}: second {match[1]} slack at {match[2]}")
             slack[(match[1], match[2])] = float(match[3])
             continue
         match = VALUE_LINE.match(line)
         if match:
+            if match[1] in values:
+                raise ReportError(f"{path}:{number}: second {match[1]} line")
             values[match[1]] = float(match[2])
             continue
         raise ReportError(f"{path}:{number}: unparsed line: {line}")
@@ -46,6 +51,28 @@ def corner_figures(text, path):
         if key not in slack:
             raise ReportError(f"{path}: no {key[0]} slack at {key[1]}")
     return slack, values
+
+
+def drc_count(text, path):
+    # the router writes an empty report when it leaves no violation
+    count = 0
+    for number, line in enumerate(text.splitlines(), 1):
+        if not line.strip() or DRC_DETAIL.match(line):
+            continue
+        if not DRC_ENTRY.match(line):
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        count += 1
+    return count
+
+
+def check_current(final, corners_path, log_dir):
+    # a run that was started again and stopped leaves the reports of the one before it
+    final_time = final.stat().st_mtime
+    if corners_path.stat().st_mtime < final_time:
+        raise ReportError(f"{corners_path} is older than {final}")
+    for log in sorted(log_dir.glob("[1-5]_*.log")):
+        if log.stat().st_mtime > final_time:
+            raise ReportError(f"{log} is newer than {final}, so the flow did not finish")
 
 
 def run_time(log_dir):
@@ -88,7 +115,9 @@ def main():
             raise ReportError(f"the flow did not finish: no {results / '6_final.odb'}")
         corners_path = reports / "pnr_corners.rpt"
         slack, values = corner_figures(read(corners_path), corners_path)
-        drc = len(DRC_ENTRY.findall(read(reports / "5_route_drc.rpt")))
+        drc_path = reports / "5_route_drc.rpt"
+        drc = drc_count(read(drc_path), drc_path)
+        check_current(results / "6_final.odb", corners_path, logs)
         seconds, peak_kb = run_time(logs)
     except (ReportError, OSError) as error:
         print(f"pnr-report: {error}", file=sys.stderr)

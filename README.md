@@ -357,6 +357,13 @@ and `dv/formal/known_failures.txt`.
   port and whose reset was a false path, and are not signed off until they
   are laid out again. The layouts of the whole design's units take about
   seven hours at two at a time on this machine.
+- The SDC gives every bit of a verdict but the buffer field 1,000 ps of
+  input delay at gal_srch, the `aborted` bit included, although gal_srch
+  decodes that bit into the commit of its verdict store. With this SDC,
+  OpenSTA on the netlist of `make synth SYNTH_TOP=gal_srch` gives +116 ps
+  before placement from list engine 1's `aborted` to the store's done flags,
+  gal_srch's worst path, and +456 ps or more from the payload, metric, RNTI
+  index and hit bits. gal_srch has not been laid out with this SDC.
 - RING_HEAD advances 4 to 16 clock edges after the last beat of a
   descriptor read is accepted (Interface chapter, section Submission
   rings). The bound comes from the RTL and a probe of gal_dma's read path,
@@ -444,17 +451,28 @@ and `dv/formal/known_failures.txt`.
   banked schedule memories, which fall under the macro limit there and are
   built from flip-flops) and gal_cons_params are not laid out, and its parts
   are each timed against the port delays, so no path between two parts is
-  timed after layout. At the build `top-small` gal_cons has -23 ps before
-  placement, where the row select of the walk table drives 151 loads from
-  one unbuffered inverter. That build is not laid out, and gal_cons_rank
-  routed at `enc-n128` has +368 ps at WC. At full size it has +462 ps.
+  timed after layout. Where such a path passes through gal_cons's own cells
+  (the start of a build from gal_cons_rank's `idle` and gal_cons_pi's
+  `busy`, and gal_cons_sched's `info_ready` to gal_cons_rank), the two port
+  budgets take the whole cycle and leave none for those cells. The parts'
+  `rst_n` also passes through gal_cons's own reset buffers, which the reset
+  budget of the parts and the reset check of `make synth-top` (which ends at
+  gal_cons's `rst_n`) leave out. At the build `top-small` gal_cons has
+  -23 ps before placement, where the row select of the walk table drives 151
+  loads from one unbuffered inverter. That build is not laid out, and
+  gal_cons_rank routed at `enc-n128` has +368 ps at WC. At full size it has
+  +462 ps.
 - Layout: gal_enc_load's setup slack at WC is +34 ps, on the path from its
   read index ports to its read data ports. gal_tree's is +51 ps, on the path
   from the partial-sum level register to the LLR stage memory. gal_enc's own
   3,652 cells are not laid out, and its parts are timed each against the
   port delays, so the one path that runs from gal_enc_asm through
   gal_enc_load and back into gal_enc_asm in a cycle is not timed whole after
-  layout (it has +690 ps or more in gal_enc's synthesis).
+  layout (it has +690 ps or more in gal_enc's synthesis). gal_enc_asm's
+  `idle` to its own start, and gal_host's `host_enc_abort` to the starts of
+  gal_enc_load and gal_enc_asm, pass through gal_enc's own cells, for which
+  the port budgets leave nothing, and the parts' `rst_n` passes through
+  gal_enc's own reset buffers, which no reset budget or check covers.
 - Proofs: the gal_sort slot and selection checks are proved only on small
   instances of its core (L = 2 with 8 candidates, L = 4 with 16 candidates
   and 4-bit metrics), at L = 4 through lemma tasks that gal_sort_chk does not
