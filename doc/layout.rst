@@ -292,10 +292,9 @@ constant, so that the other builds keep their cells.
 (Synthesis chapter, section Whole design at top-small). No unit is laid out
 at it, and ``make test-builds`` runs no unit test at it.
 
-``list2-n128`` and ``list2-n64`` were the builds of gal_tree, gal_node and
-gal_crc while a list size of 1 did not elaborate. They are no unit's build
-now and stay in ``LAYOUT_BUILDS``, so that ``make lint`` and ``make
-test-builds`` still cover a list size of 2.
+``list2-n128`` and ``list2-n64`` are no unit's build. They are kept in
+``LAYOUT_BUILDS`` so that ``make lint`` and ``make test-builds`` cover a
+list size of 2.
 
 No test of ``make test-builds`` fails at any build. ``make test-engine``
 passes 22 of its 28 runs at ``list1-n128`` and at ``list2-n128``, and bench,
@@ -486,11 +485,11 @@ ports of gal_enc_xform may then fill most of its edge. It routed at the
 shared settings with 3,028 violations after the first detailed-routing pass,
 fewer than any unit, so no setting was made for it.
 
-``make gate-reset UNIT=<part>`` first failed on the synthesized netlist of
-gal_enc_asm, whose one-bit output ``chunk_buffer`` was X after reset, as its
-register had no reset. gal_enc_xform used it only with ``chunk_valid``, but
-it selects a codeword buffer, so the register is now reset with the valid
-flag. The check passes on the routed netlists of every part.
+The register of gal_enc_asm's one-bit output ``chunk_buffer`` is reset with
+the valid flag, because the output selects a codeword buffer and ``make
+gate-reset`` requires it to be known after reset, although gal_enc_xform
+uses it only with ``chunk_valid``. ``make gate-reset UNIT=<part>`` passes on
+the routed netlists of every part.
 
 Runs with the split budgets
 ---------------------------
@@ -1064,20 +1063,19 @@ given a reset (below), and its row is of that run.
      - 3.8 GB
      - 18578d2
 
-``make gate-reset UNIT=<part>`` first failed on the final netlist of
-gal_cons_rank, whose beat number and last flag (``beat_index``,
-``beat_last``) were X after reset, as their pipeline registers had no reset.
-gal_cons_sched uses them only with ``beat_valid``, but they are control
-outputs of a part, so they are now reset with the valid flags. The check
-passes on the final netlists of all three parts.
+The pipeline registers of gal_cons_rank's beat number and last flag
+(``beat_index``, ``beat_last``) are reset with the valid flags, because they
+are control outputs of a part and must be known after reset, although
+gal_cons_sched uses them only with ``beat_valid``. ``make gate-reset
+UNIT=<part>`` passes on the final netlists of all three parts.
 
-Earlier runs
+Stopped runs
 ------------
 
-gal_srch was run twice in earlier trees, on a machine shared with synthesis
-runs and builds, and stopped in detailed routing to give memory to other
-runs, and so was gal_sort before the runs above. The figures are from their
-stage logs.
+Each run below was stopped in detailed routing to give memory to other runs
+on a machine shared with other layouts, syntheses or builds, so it has no
+row in the tables above. The gal_srch runs are of earlier trees. The figures are
+from the stage logs.
 
 .. list-table::
    :header-rows: 1
@@ -1108,13 +1106,18 @@ stage logs.
        um of wire). The first pass reached 50% with 3,477 violations and
        8.3 GB after 40 minutes
      - ``pnr UNIT=gal_sort``
+   * - gal_host
+     - detailed routing, second pass
+     - stopped at 20% of the pass with 10,883 violations and 11.5 GB
+     - ``pnr UNIT=gal_host``
+   * - gal_rrec
+     - detailed routing, second pass
+     - stopped at the start of the pass with 7,604 violations
+     - ``pnr UNIT=gal_rrec``
 
-gal_host and gal_rrec had one such run each before the runs above: gal_host
-was stopped at 20% of the second pass with 10,883 violations and 11.5 GB,
-and gal_rrec at the start of its second pass with 7,604 violations. gal_enc
-has not been laid out whole, because it has no layout build under 40,000
-cells (section Layout builds), and is laid out as its parts instead (section
-Parts of gal_enc).
+gal_enc has not been laid out whole, because it has no layout build under
+40,000 cells (section Layout builds), and is laid out as its parts instead
+(section Parts of gal_enc).
 
 gal_sort detailed routing
 -------------------------
@@ -1127,7 +1130,7 @@ about the same cell area, and its first
 detailed-routing pass ended with 18,614 violations, twice the count of any
 other unit. The count fell in every later pass, so the compare was kept as
 it is. The router's memory rose to 12.9 GB, the most of any unit, which is
-why the earlier runs beside other layouts did not finish.
+why its runs beside other layouts were stopped (section Stopped runs).
 
 ``syn/config.mk`` places gal_sort at 50% utilization, against 45% for the
 other units. At 30% and a density of 0.50 the placer left a corner of about

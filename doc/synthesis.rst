@@ -128,40 +128,43 @@ reset release outside its budget.
      - 3,507,970
      - 417,263
      -  
-     -  
+     - ``synth-top SYNTH_KEEP=<all ten units>``, release 1.1 RTL, with the gal_cons netlist of 4a00c5d
 
-Every netlist of the table was synthesized at two list engines from one
-tree, and the RTL column names the last commit that changed each unit's
-sources. ``make synth-top`` reports that none of their sources differ in
-that tree. gal_tree and gal_node were synthesized with ``SYNTH_STAGES=0``,
-which leaves the list-step stage searches out of their timing step, and so
-were gal_srch, gal_rrec, gal_cons, gal_crc, gal_sort, gal_dma, gal_host and
-gal_enc. The list engine units are synthesized once and linked twice, as
-``g_engine[0]`` and ``g_engine[1]``.
+Every unit row but gal_cons is of the release 1.1 RTL at two list engines,
+and the RTL column names the last commit that changed each unit's sources.
+The gal_cons row is of the overlapped build pipeline (3544e26), synthesized
+alone. The total row is of the release 1.1 run below, which linked the
+release 1.1 gal_cons netlist of 94,219 cells and 16,491 um^2, so it is not
+the sum of the rows above. gal_tree and gal_node were synthesized
+with ``SYNTH_STAGES=0``, which leaves the list-step stage searches out of
+their timing step, and so were gal_srch, gal_rrec, gal_cons, gal_crc,
+gal_sort, gal_dma, gal_host and gal_enc. The list engine units are
+synthesized once and linked twice, as ``g_engine[0]`` and ``g_engine[1]``.
 
-``make synth-top`` was run again on a later tree (4b0d4b3), with the
-overlapped build pipeline of gal_cons and the buffer index widths taken from
-``gal_pkg``, every unit synthesized from that tree. It linked 3,551,912 cells
-and 422,970 um^2 with a worst setup slack of +19 ps and no negative slack, at
-the same gal_node path, and +292 ps on the worst path between units, with
-308 s of OpenSTA and 11.6 GB at most. Its gal_cons netlist has the cells of the
-gal_cons row above. Later changes are not in that run: the walk row and the
-reset of the beat number and last flag of gal_cons_rank, the downlink clamp of
-gal_cons_params and the slot routing of gal_rrec for the build
-``basestation``, and the channel deinterleaver, which no unit instantiates.
-The paragraph below gives the earlier run, of the release 1.1 RTL.
-
-``make synth-top SYNTH_KEEP=<all ten units>`` linked 3,507,970 cells, the
-sum of the units' own reports with each list engine unit counted twice and
-gal_top's 5 cells, and took 387 s of OpenSTA with 11.5 GB at most. The
-worst setup slack is +19 ps with no negative slack, at the gal_node path
-above in either list engine, so no path between units is worse than the
-units alone. The worst path that crosses a unit boundary is +292 ps, from
-the current schedule record register of gal_tree_exec through the node
-command to the flip-count registers of gal_node_prep, in both list engines.
+In the release 1.1 run, ``make synth-top SYNTH_KEEP=<all ten units>``
+linked 3,507,970 cells, the sum of the units' own reports with each list
+engine unit counted twice and gal_top's 5 cells, and reported that none of
+their sources differ in that tree. It took 387 s of OpenSTA with 11.5 GB at
+most. The worst setup slack is +19 ps with no negative slack, at the
+gal_node path above in either list engine, so no path between units is
+worse than the units alone. The worst path that crosses a unit boundary is
++292 ps, from the current schedule record register of gal_tree_exec through
+the node command to the flip-count registers of gal_node_prep, in both list
+engines.
 The timing is before placement, with no wire load, an ideal clock and no
 hold check. The units were synthesized one or two at a time beside other
 work, and gal_tree took 73 minutes in Yosys with 4.9 GB at most.
+
+``make synth-top`` on the tree of 4b0d4b3, with every unit synthesized from
+that tree, linked 3,551,912 cells and 422,970 um^2 with a worst setup slack
+of +19 ps and no negative slack, at the same gal_node path, and +292 ps on
+the worst path between units, with 308 s of OpenSTA and 11.6 GB at most.
+That tree has the overlapped build pipeline of gal_cons and the buffer index
+widths taken from ``gal_pkg``, and its gal_cons netlist has the cells of the
+gal_cons row above. It does not have the walk row and the reset of the beat
+number and last flag of gal_cons_rank, the downlink clamp of gal_cons_params,
+the slot routing of gal_rrec for the build ``basestation`` or the channel
+deinterleaver, which no unit instantiates.
 
 The modules of gal_node's eight paths are synthesized once and instanced
 eight times (``syn/share_paths.tcl``), which takes its synthesis from 68 to
@@ -229,9 +232,10 @@ report, which it leaves unchanged.
 Before placement the reset nets inside the units are not buffered, so
 ``core_rst_n`` drives every reset pin of the design from one inverter. At
 ``top-small`` that is 10,218 pins and 7.2 pF, and a plain recovery check
-gives -19,073 ps, which no layout would have (a copy of
-``syn/top_timing.tcl`` with the checks turned on before the edit below, on
-the netlists of ``make synth-top LAYOUT_BUILD=top-small``). On a small test
+gives -19,073 ps, which no layout would have. No make target gives that
+figure. It comes from a copy of ``syn/top_timing.tcl`` with the checks
+turned on before the edit below, on the netlists of ``make synth-top
+LAYOUT_BUILD=top-small``. On a small test
 netlist, OpenSTA 3.1.0 accepted ``set_ideal_network`` and
 ``set_ideal_transition`` on such a net and changed no delay or slew.
 ``syn/top_timing.tcl`` therefore edits the linked netlist in memory. The
@@ -513,9 +517,9 @@ of gal_crc in list engine 0 to the verdict store of gal_srch. gal_host, gal_dma
 and gal_srch are within 1% of their full-size cell counts, as no base size of
 this build sets their shapes.
 
-``make synth-top LAYOUT_BUILD=top-small BUILD=build/top-small`` was run
-again with the reset check on the RTL of a70f4f7, with the split port
-budgets and the reset input delay of ``syn/constraint.sdc``. Every unit was
+The reset check was run by ``make synth-top LAYOUT_BUILD=top-small
+BUILD=build/top-small`` on the RTL of a70f4f7, with the split port budgets
+and the reset input delay of ``syn/constraint.sdc``. Every unit was
 first synthesized from that tree by ``SYNTH_STAGES=0 nice -n 10 make synth
 SYNTH_TOP=<module> LAYOUT_BUILD=top-small BUILD=build/top-small
 NUM_CORES=1``, one at a time. The last commit that changed the sources is
@@ -545,13 +549,12 @@ alone. The reset figures are the same at all 14 unit instances:
      -  
      -  
 
-Every rise is launched by ``u_rst_sync.sync_q[1]``. The path, as the copy
-of the script above reports it, is the clock to QN delay of its DFFASRHQNx1
-(89.8 ps at WC, 39.0 ps at BC) and the INVx3 that drives the 14 port
-buffers (35.0 ps and 13.3 ps). The earliest rise has only 2.3 ps of
+Every rise is launched by ``u_rst_sync.sync_q[1]``. The path is the clock
+to QN delay of its DFFASRHQNx1 (89.8 ps at WC, 39.0 ps at BC) and the INVx3
+that drives the 14 port buffers (35.0 ps and 13.3 ps). ``make synth-top``
+does not print these four delays, which were read with a modified copy of
+``syn/top_timing.tcl``. The earliest rise has only 2.3 ps of
 margin. Reset buffers or wire at the top add to it, and a clock at the unit
-registers that is later than the synchronizer's takes from it. OpenSTA took 101 s to 141 s in three runs beside layout runs,
-with 2.3 GB at most. The reset section took 33 s of a run of the copy of
-the script, which printed the time, and the same netlists without the reset
-section took 68 s with the same peak. The check has not been run at full
-size.
+registers that is later than the synchronizer's takes from it. OpenSTA took
+101 s to 141 s a run beside layout runs, with 2.3 GB at most. The check has
+not been run at full size.

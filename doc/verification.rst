@@ -729,8 +729,9 @@ A seed has 422 segments: both ends of every triangle side T from 1 to 128
 40, E of 1,023, 1,024, 4,095, 4,096, 8,191 and 8,192, and 120 E drawn from 1
 to 8,192. Three segments in four take a random lane (0 to 15) for their
 first LLR in the first beat, and the others lane 0. Each segment runs twice.
-The first run has no gaps and no backpressure and must end within
-2 x beats + 2T + 40 cycles of its first received beat, with no more than 2T
+The first run has no gaps and no backpressure and must end within the
+front-end budget of the Decoder algorithm chapter (section Deinterleaver
+staging memory), counted from its first received beat, with no more than 2T
 boundary stalls. The second has input gaps of up to 50% and output stalls of up to
 60%. In 12 segments the second run is cut by a reset at a random cycle, the
 block must be idle after it, and the segment then runs again in full.
@@ -743,8 +744,8 @@ measured at the ports against the rules of the Decoder algorithm chapter
 beat to the last. Every cycle in it without a beat is a read stall, and
 the read stalls must not exceed the row starts that fall inside an aligned
 group of 16 read positions (a row start k with k mod 16 not 0, below E).
-The read-out must also end within ceil(E/16) + T cycles. On the input side
-the stalls are counted from the first beat taken after the first stall,
+The read-out must also end within the bound of that section. On the input
+side the stalls are counted from the first beat taken after the first stall,
 because the stalls before it wait for the two searches. They must not
 exceed the column starts that fall inside an aligned group of 16 received
 positions. Each case prints its figures on one line, and a miss fails the
@@ -1078,9 +1079,10 @@ latency 1 unless said otherwise.
    * - front end of each segment, from the cycle its gather takes the LLR
        stream to its pair loaded, at E\ :sub:`r` of 1,024, 4,096 and 8,192
        in one- and two-segment jobs (the ``dr18_*`` lines)
-     - at most twice the gather's beats plus 2T + 40 cycles, with the wait
-       from assignment and the boundary stalls of the staging memory
-       printed beside it. The same run with the random memory model is
+     - at most the front-end budget of the Decoder algorithm chapter
+       (section Deinterleaver staging memory), with the wait from
+       assignment and the boundary stalls of the staging memory printed
+       beside it. The same run with the random memory model is
        reported only
      - ``test-basestation`` (``uci_front_end_time``)
    * - a two-segment job against one of its segments alone (``dr18_*_two``
@@ -1112,8 +1114,8 @@ Design review findings
        cannot agree with the RTL unnoticed
    * - DR18
      - ``uci_front_end_time`` at E\ :sub:`r` of 1,024, 4,096 and 8,192 in
-       one- and two-segment jobs, with the budget of twice the beats plus
-       2T + 40
+       one- and two-segment jobs, with the front-end budget of the Decoder
+       algorithm chapter (section Deinterleaver staging memory)
    * - DR19
      - ``uci_bad_desc`` (A = 12 with E\ :sub:`UCI` 20, A = 19 with 27) and
        ``uci_directed`` (A = 12 with 21, A = 19 with 28). ENCODE keeps its
@@ -1140,10 +1142,11 @@ build without uplink decoding.
      - the root LLRs of every E\ :sub:`r` from 18 to 300, of 1,000 random
        E\ :sub:`r` up to 8,192 and of E\ :sub:`r` = T(T + 1)/2 and one past
        it for T of 2 to 128, in every mode, equal the model's rate recovery.
-       Writing and reading a segment each take at most
-       ceil(E\ :sub:`r`/16) + T cycles. A segment's writes start no earlier
-       than the last read of the one before, and back-to-back segments of
-       different E\ :sub:`r` follow each other
+       Writing and reading a segment each stay within the bound of the
+       Decoder algorithm chapter (section Uplink rate recovery). A
+       segment's writes start no earlier than the last read of the one
+       before, and back-to-back segments of different E\ :sub:`r` follow
+       each other
    * - ``test-rrec``
      - ``rrec_rep32``
      - 32 copies a root position (E\ :sub:`r` = 8,192, N = 256) with sums
@@ -2393,46 +2396,14 @@ and 33 s at ``-O0``, and their targets ran about 10 s longer at most at ``-O0``,
 so they stay at ``-O0``. Most of the gal_crc target is its case generator,
 which starts Python once for each of its 24 runs.
 
-On two cores (``taskset -c 0,1``, ``JOBS=2``, fresh clone of ae7a250 with
-two list engines, empty HOME) ``.ci/run`` passed in 2,703 s of wall time
-with about 5,240 s of processor time. A gate-level reset check ran on the
-other six cores for its first five minutes. The stages took, in wall and
-processor time:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Wall time
-     - Processor time
-   * - test
-     - 2,540 s
-     - 2,281 s
-   * - mutants
-     - 2,702 s
-     - 1,579 s
-   * - formal
-     - 1,280 s
-     - 695 s
-   * - lint
-     - 1,298 s
-     - 326 s
-   * - elab
-     - 656 s
-     - 209 s
-   * - mutants-eqy
-     - 181 s
-     - 142 s
-   * - coverage
-     - 4 s
-     - 3 s
-
-The side stages share the two cores with the test stage, so their wall
-times are several times their processor times. The test stage ends with
-test-top (the top-level testbench build and its tests), and the mutant rows
-of the top-level targets follow it, so the run ends 1 s after the mutants
-stage. The one-engine release tree (2f0be07) took 2,623 s on two cores, with
-test 2,297 s and mutants 2,621 s of wall time.
+The README gives the last run of ``.ci/run`` on two cores, with the wall and
+processor time of each stage. On two cores the side stages share the cores
+with the test stage, so their wall times are several times their processor
+times. The test stage ends with test-top (the top-level testbench build and
+its tests), and the mutant rows of the top-level targets follow it, so these
+two set the wall time of the run. The one-engine release tree (2f0be07)
+took 2,623 s on two cores, with test 2,297 s and mutants 2,621 s of wall
+time.
 
 Two earlier full runs of ``.ci/run`` were made on an 8-core machine that other
 builds shared, each with an empty HOME and a cold build folder. On six

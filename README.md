@@ -332,8 +332,7 @@ and `dv/formal/known_failures.txt`.
   engine's figure depends only on which hypotheses it draws. At level 4 a
   noise decode has a standard deviation of 64 cycles (18% of a full decode),
   so a mean over about 80 noise decodes moves by about 2 points with the
-  draw. The earlier figures of 55.2% (short run) and 46.6% on list engine 0
-  came from such draws. Meeting the target with margin would take a shorter
+  draw. Meeting the target with margin would take a shorter
   noise decode (its descent and list steps, or the 7 cycles from the stop
   condition to the next start), which this release does not change. At
   level 16 a noise decode is often shorter than the next gather (at least
