@@ -7,8 +7,12 @@ dv/py/enc_ref.py (TS 38.212 section 5.4.1.3 with I_BIL = 1). The testbench
 feeds the received order and expects the bit-selection order back.
 
 Lines: "case <E> <first lane> <reset cycle>", then the received LLRs and the
-expected LLRs, one hexadecimal value a line. The read-out rate cases follow
-the others as "rate <E> 0 0" in the same format, with the first LLR in lane 0.
+expected LLRs, one hexadecimal value a line. The rate cases follow the others
+as "rate <E> <first lane> <low percent> <longest run> <ready seed>" in the
+same format. From the first cycle in which out_valid is high, the testbench
+drives out_ready in runs of 1 to <longest run> cycles, each low with the
+given chance, from a generator seeded with <ready seed>, so a case's ready
+pattern does not depend on the rest of the file.
 """
 
 import argparse
@@ -24,6 +28,9 @@ E_MAX = 8192
 LANES = 16
 LLR_VALUES = 64
 RATE_LENGTHS = [100, 500, 1024, 2000, 4096, 8192]
+LANE_LENGTHS = [40, 136, 300, 1000, 2345, 5051, 8192]
+# out_ready low chance in percent and longest run in cycles
+READY_PATTERNS = [(25, 1), (60, 1), (50, 16), (50, 64), (30, 200)]
 
 
 def triangle(side):
@@ -43,10 +50,10 @@ def lengths(rng, sampled):
     return chosen
 
 
-def write_case(out, word, e, first, reset_at, llr):
+def write_case(out, header, e, llr):
     received = channel_interleave(llr)
     assert len(received) == e
-    out.write(f"{word} {e} {first} {reset_at}\n")
+    out.write(header + "\n")
     out.write("".join(f"{int(value):x}\n" for value in received))
     out.write("".join(f"{int(value):x}\n" for value in llr))
 
@@ -70,11 +77,20 @@ def main():
             reset_at = 0
             if index in reset_cases:
                 reset_at = int(rng.integers(2, 2 * ((e + LANES - 1) // LANES) + 60))
-            write_case(out, "case", e, first, reset_at, rng.integers(0, LLR_VALUES, e))
-        for e in RATE_LENGTHS:
-            write_case(out, "rate", e, 0, 0, rng.integers(0, LLR_VALUES, e))
+            llr = rng.integers(0, LLR_VALUES, e)
+            write_case(out, f"case {e} {first} {reset_at}", e, llr)
+
+        rates = [(e, 0, 0, 1) for e in RATE_LENGTHS]
+        rates += [(e, first, 0, 1) for e in LANE_LENGTHS for first in range(LANES)]
+        for e in LANE_LENGTHS:
+            for low, run in READY_PATTERNS:
+                rates.append((e, int(rng.integers(0, LANES)), low, run))
+        for e, first, low, run in rates:
+            ready_seed = int(rng.integers(1, 1 << 31))
+            llr = rng.integers(0, LLR_VALUES, e)
+            write_case(out, f"rate {e} {first} {low} {run} {ready_seed}", e, llr)
         out.write("end 0 0 0\n")
-    print(f"{len(cases)} cases and {len(RATE_LENGTHS)} rate cases written to {args.out}")
+    print(f"{len(cases)} cases and {len(rates)} rate cases written to {args.out}")
 
 
 if __name__ == "__main__":

@@ -55,8 +55,25 @@ module gal_rrec_deint_tb;
   longint last_out_cycle;
   int out_beats;
   int write_stalls;
+  int ready_cycles;
+  int ready_span;
   int rate_cases = 0;
   int rate_misses = 0;
+  int rate_lane_cases = 0;
+  int rate_ready_cases = 0;
+  int rate_held_cases = 0;
+  bit beat_held;
+  int least_read_slack = 1 << 30;
+  int least_write_slack = 1 << 30;
+  string least_read_case;
+  string least_write_case;
+  bit ready_paced = 1'b0;
+  bit ready_started;
+  int ready_low;
+  int ready_run;
+  int unsigned ready_state;
+  int ready_left;
+  bit ready_high;
   string cases_path = "cases.txt";
 
   always #5 clk = !clk;
@@ -78,7 +95,10 @@ module gal_rrec_deint_tb;
     if (rst_n && dut.rd_count != '0) rd_cycles++;
   end
 
-  // port handshakes of a read-out rate case, sampled after the testbench has driven its inputs
+  // port handshakes of a rate case, sampled after the testbench has driven its inputs. The
+  // read-out is counted in ready cycles, the cycles from the first beat taken to the last in
+  // which out_ready is high, because only those offer a beat the chance to be taken. A ready
+  // cycle without a beat is a read stall
   always @(negedge clk) begin
     #2;
     if (rate_watch && rst_n) begin
@@ -91,9 +111,12 @@ module gal_rrec_deint_tb;
         in_stalled = 1'b1;
         if (write_walking) write_stalls++;
       end
+      if (out_valid && !out_ready) beat_held = 1'b1;
+      if (out_valid && out_ready && first_out_cycle < 0) first_out_cycle = cycle;
+      if (out_ready && first_out_cycle >= 0) ready_cycles++;
       if (out_valid && out_ready) begin
-        if (first_out_cycle < 0) first_out_cycle = cycle;
         last_out_cycle = cycle;
+        ready_span = ready_cycles;
         out_beats++;
       end
     end
@@ -128,6 +151,25 @@ module gal_rrec_deint_tb;
     int side = 0;
     while (side * (side + 1) / 2 < e) side++;
     return side;
+  endfunction
+
+  // out_ready of a rate case, in runs of 1 to ready_run cycles from a xorshift generator of
+  // the case's own seed. The pattern starts in the first cycle in which out_valid is high, so
+  // that a long run does not end before the read-out starts
+  function automatic int unsigned ready_next();
+    ready_state ^= ready_state << 13;
+    ready_state ^= ready_state >> 17;
+    ready_state ^= ready_state << 5;
+    return ready_state;
+  endfunction
+
+  function automatic bit ready_draw();
+    if (ready_left == 0) begin
+      ready_left = 1 + int'(ready_next() % ready_run);
+      ready_high = int'(ready_next() % 100) >= ready_low;
+    end
+    ready_left--;
+    return ready_high;
   endfunction
 
   task automatic error(string text);
@@ -184,7 +226,12 @@ module gal_rrec_deint_tb;
     int got = 0;
     bit done = 0;
     while (!done) begin
-      out_ready = ($urandom_range(99) >= out_stall_percent);
+      if (ready_paced) begin
+        if (out_valid) ready_started = 1'b1;
+        out_ready = ready_started ? ready_draw() : 1'b1;
+      end else begin
+        out_ready = ($urandom_range(99) >= out_stall_percent);
+      end
       #1;
       if (out_valid && out_ready) begin
         for (int l = 0; l < int'(out_count); l++) begin
@@ -301,8 +348,8 @@ module gal_rrec_deint_tb;
     $display("ERROR rate %s", text);
   endfunction
 
-  // row starts inside an aligned read group of 16, and column starts inside an aligned write
-  // group of 16 received LLRs
+  // row starts inside an aligned read group of 16, and column starts inside a received beat,
+  // whose lanes place received LLR r at lane (first + r) mod 16
   function automatic int row_crossings(int e);
     int side = side_of(e);
     int count = 0;
@@ -313,7 +360,7 @@ module gal_rrec_deint_tb;
     return count;
   endfunction
 
-  function automatic int column_crossings(int e);
+  function automatic int column_crossings(int e, int first);
     int side = side_of(e);
     int start = 0;
     int count = 0;
@@ -321,57 +368,89 @@ module gal_rrec_deint_tb;
       for (int i = 0; i < side - j; i++) begin
         if (i * side - i * (i - 1) / 2 + j < e) start++;
       end
-      if (start % Lanes != 0) count++;
+      if (start < e && (first + start) % Lanes != 0) count++;
     end
     return count;
   endfunction
 
-  // first lane 0, no input gaps, output always ready. The input stalls up to the first take
-  // after a stall wait for the two searches, so they are left out of the write stalls
-  task automatic rate_case(input int e, input int received[], input int expected[]);
+  // a received beat in every cycle, out_ready from the case's pattern. The input stalls up to
+  // the first take after a stall wait for the two searches, so they are left out of the write
+  // stalls
+  task automatic rate_case(input int e, input int first, input int low, input int run,
+                           input int unsigned pattern_seed, input int received[],
+                           input int expected[]);
     int beats = (e + Lanes - 1) / Lanes;
     int side = side_of(e);
     int rows = row_crossings(e);
-    int columns = column_crossings(e);
+    int columns = column_crossings(e, first);
     int read_bound = beats + side;
     int read_cycles;
     int read_stalls;
     int write_cycles;
     int front_end;
+    string name;
+    name = $sformatf("E=%0d first %0d ready %0d%%/%0d seed %0d", e, first, low, run, pattern_seed);
     in_gap_percent = 0;
     out_stall_percent = 0;
+    ready_low = low;
+    ready_run = run;
+    ready_state = pattern_seed;
+    ready_left = 0;
+    ready_started = 1'b0;
+    ready_paced = 1'b1;
     first_in_cycle = -1;
     first_out_cycle = -1;
     out_beats = 0;
+    ready_cycles = 0;
+    ready_span = 0;
+    beat_held = 1'b0;
     write_stalls = 0;
     write_walking = 1'b0;
     in_stalled = 1'b0;
     rate_watch = 1'b1;
-    run_case(e, 0, received, expected, 1'b0);
+    run_case(e, first, received, expected, 1'b0);
     rate_watch = 1'b0;
+    ready_paced = 1'b0;
     read_cycles = int'(last_out_cycle - first_out_cycle) + 1;
-    read_stalls = read_cycles - out_beats;
+    read_stalls = ready_span - out_beats;
     write_cycles = int'(last_in_cycle - first_in_cycle) + 1;
     front_end = int'(last_out_cycle - first_in_cycle) + 1;
     rate_cases++;
-    $write("rrec_deint rate E=%0d T=%0d beats %0d: read-out %0d cycles, bound %0d, ", e, side,
-           beats, read_cycles, read_bound);
-    $write("%0d stalls for %0d row boundaries; write %0d cycles, %0d stalls for %0d ", read_stalls,
-           rows, write_cycles, write_stalls, columns);
-    $display("column boundaries; front end %0d cycles", front_end);
+    if (first != 0) rate_lane_cases++;
+    if (low != 0) rate_ready_cases++;
+    if (beat_held) rate_held_cases++;
+    if (first == 0 && low == 0) begin
+      $write("rrec_deint rate E=%0d T=%0d beats %0d: read-out %0d cycles, bound %0d, ", e, side,
+             beats, read_cycles, read_bound);
+      $write("%0d stalls for %0d row boundaries; write %0d cycles, %0d stalls for %0d ",
+             read_stalls, rows, write_cycles, write_stalls, columns);
+      $display("column boundaries; front end %0d cycles", front_end);
+    end else begin
+      $write("rrec_deint rate case %s T=%0d beats %0d: read-out %0d cycles, %0d ready, ", name,
+             side, beats, read_cycles, ready_span);
+      $display("%0d stalls for %0d row boundaries; write %0d cycles, %0d stalls for %0d columns",
+               read_stalls, rows, write_cycles, write_stalls, columns);
+    end
+    if (rows - read_stalls < least_read_slack) begin
+      least_read_slack = rows - read_stalls;
+      least_read_case  = name;
+    end
+    if (columns - write_stalls < least_write_slack) begin
+      least_write_slack = columns - write_stalls;
+      least_write_case  = name;
+    end
     checks += 4;
     if (out_beats != beats) begin
-      rate_miss($sformatf("E=%0d: %0d output beats, expected %0d", e, out_beats, beats));
+      rate_miss($sformatf("%s: %0d output beats, expected %0d", name, out_beats, beats));
     end
     if (read_stalls > rows) begin
-      rate_miss($sformatf("E=%0d: %0d read stalls for %0d row boundaries", e, read_stalls, rows));
+      rate_miss($sformatf("%s: %0d read stalls for %0d row boundaries", name, read_stalls, rows));
     end
-    if (read_cycles > read_bound) begin
-      rate_miss($sformatf("E=%0d: read-out %0d cycles, bound %0d", e, read_cycles, read_bound));
+    if (ready_span > read_bound) begin
+      rate_miss($sformatf("%s: read-out %0d ready cycles, max %0d", name, ready_span, read_bound));
     end
     if (write_stalls > columns) begin
-      rate_miss($sformatf(
-                "E=%0d: %0d write stalls for %0d column boundaries", e, write_stalls, columns));
+      rate_miss($sformatf("%s: %0d write stalls for %0d columns", name, write_stalls, columns));
     end
   endtask
 
@@ -381,6 +460,9 @@ module gal_rrec_deint_tb;
     int e;
     int first;
     int reset_at;
+    int low;
+    int run;
+    int unsigned pattern_seed;
     int count = 0;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cases=%s", cases_path));
@@ -397,7 +479,16 @@ module gal_rrec_deint_tb;
     forever begin
       int received[];
       int expected[];
-      if ($fscanf(fd, "%s %d %d %d\n", word, e, first, reset_at) != 4) begin
+      if ($fscanf(fd, "%s %d %d", word, e, first) != 3) begin
+        error("unparsed case line");
+        break;
+      end
+      if (word == "rate") begin
+        if ($fscanf(fd, "%d %d %d\n", low, run, pattern_seed) != 3 || run < 1) begin
+          error("unparsed rate case line");
+          break;
+        end
+      end else if ($fscanf(fd, "%d\n", reset_at) != 1) begin
         error("unparsed case line");
         break;
       end
@@ -407,7 +498,7 @@ module gal_rrec_deint_tb;
       for (int k = 0; k < e; k++) void'($fscanf(fd, "%h\n", received[k]));
       for (int k = 0; k < e; k++) void'($fscanf(fd, "%h\n", expected[k]));
       if (word == "rate") begin
-        rate_case(e, received, expected);
+        rate_case(e, first, low, run, pattern_seed, received, expected);
         continue;
       end
       if (first != 0) mid_beat_cases++;
@@ -426,7 +517,11 @@ module gal_rrec_deint_tb;
            mid_beat_cases, timed_cases, budget_misses);
     $display("least margin %0d cycles at E=%0d, resets %0d, checks %0d", worst_margin,
              worst_margin_e, resets_done, checks);
-    $display("rrec_deint rate cases %0d, misses %0d", rate_cases, rate_misses);
+    $write("rrec_deint rate cases %0d (%0d from lanes 1 to 15, %0d with out_ready low, ",
+           rate_cases, rate_lane_cases, rate_ready_cases);
+    $display("%0d of them with a beat held), misses %0d", rate_held_cases, rate_misses);
+    $display("rrec_deint rate least slack %0d read stalls at %s, %0d write stalls at %s",
+             least_read_slack, least_read_case, least_write_slack, least_write_case);
     if (errors == 0 && count > 0 && resets_done > 0) $display("TEST rrec_deint PASS");
     else $display("TEST rrec_deint FAIL (%0d errors)", errors);
     if (errors == 0 && rate_cases > 0 && rate_misses == 0) $display("TEST rrec_deint_rate PASS");

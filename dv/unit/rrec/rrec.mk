@@ -70,7 +70,8 @@ test-rrec-deint: $(DEINT_BUILD)/obj/Vgal_rrec_deint_tb
 	  timeout 600 $(DEINT_BUILD)/obj/Vgal_rrec_deint_tb +seed=$$seed +cases=$$cases \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$out 2>&1; \
 	  rc=$$?; \
-	  grep -E "^rrec_deint (cases|timing|rate)" $$out | sed "s/^/seed $$seed: /"; \
+	  grep -E "^rrec_deint (cases|timing|rate)" $$out | grep -v "^rrec_deint rate case E=" \
+	    | sed "s/^/seed $$seed: /"; \
 	  if [ $$rc -eq 0 ] && grep -q "^TEST rrec_deint PASS" $$out \
 	    && ! grep -q -E "Assertion failed|%Error" $$out; then \
 	    echo "TEST rrec_deint.$$seed PASS"; \
