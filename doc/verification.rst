@@ -736,23 +736,32 @@ boundary stalls. The second has input gaps of up to 50% and output stalls of up 
 60%. In 12 segments the second run is cut by a reset at a random cycle, the
 block must be idle after it, and the segment then runs again in full.
 
-Each seed ends with six read-out rate cases, one segment each at E of 100,
-500, 1,024, 2,000, 4,096 and 8,192. The first LLR is in lane 0, a received
-beat is offered in every cycle and the output is always ready. They are
-measured at the ports against the rules of the Decoder algorithm chapter
-(section Uplink rate recovery). The read-out runs from the first returned
-beat to the last. Every cycle in it without a beat is a read stall, and
-the read stalls must not exceed the row starts that fall inside an aligned
-group of 16 read positions (a row start k with k mod 16 not 0, below E).
-The read-out must also end within the bound of that section. On the input
-side the stalls are counted from the first beat taken after the first stall,
-because the stalls before it wait for the two searches. They must not
-exceed the column starts that fall inside an aligned group of 16 received
-positions. Each case prints its figures on one line, and a miss fails the
-seed's ``rrec_deint_rate`` result, not its ``rrec_deint`` result. The
-figures are the same on every seed and are given in the table of the front
-end of one segment in the Decoder algorithm chapter (section Deinterleaver
-staging memory).
+Each seed ends with 153 rate cases, measured at the ports against the rules
+of the Decoder algorithm chapter (section Uplink rate recovery). In 118 of
+them a received beat is offered in every cycle and the output is always
+ready: six from lane 0 at E of 100, 500, 1,024, 2,000, 4,096 and 8,192, and
+one from each first lane 0 to 15 at E of 40, 136, 300, 1,000, 2,345, 5,051
+and 8,192. In the other 35 each of these seven lengths starts from a random
+lane with one of five ``out_ready`` patterns, low in 25% or 60% of single
+cycles, or low in 50% of runs of up to 16 or 64 cycles or 30% of runs of up
+to 200. A pattern starts in the first cycle with ``out_valid`` high and has
+a seed of its own in the case file, so a case can be run again from its
+line alone.
+
+The read-out runs from the first returned beat to the last, and only its
+cycles with ``out_ready`` high are counted. Every such cycle without a beat
+is a read stall, and the read stalls must not exceed the row starts that
+fall inside an aligned group of 16 read positions (a row start k with
+k mod 16 not 0, below E). The counted cycles must not exceed the bound of
+that section. On the input side the stalls are counted from the first beat
+taken after the first stall, because the stalls before it wait for the two
+searches. They must not exceed the column starts that fall inside a received
+beat (a column start r with (first lane + r) mod 16 not 0). Each case
+prints its figures on one line, and a miss fails the seed's
+``rrec_deint_rate`` result, not its ``rrec_deint`` result. The figures of
+the six lane 0 cases are the same on every seed and are given in the table
+of the front end of one segment in the Decoder algorithm chapter (section
+Deinterleaver staging memory).
 
 ``gal_rrec_deint_chk`` is bound into the block. It checks the three
 handshakes with ``gal_stream_chk``, one segment at a time, the lengths of
@@ -780,17 +789,17 @@ one LLR too many (``windows_bounded``).
      - pass
      - pass
      - 422 (289)
-     - 2,654,966
+     - 3,036,494
    * - 2
      - pass
      - pass
      - 422 (296)
-     - 2,672,500
+     - 3,054,028
    * - 3
      - pass
      - pass
      - 422 (298)
-     - 2,617,400
+     - 2,998,928
 
 Uplink decoding
 ---------------

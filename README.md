@@ -311,8 +311,12 @@ and `dv/formal/known_failures.txt`.
   bits falls under the RAM wrapper's macro limit. It must move to macros
   before it is wired in.
   Its unit test checks the read-out and write rates (`rrec_deint_rate`)
-  only from lane 0 with every input beat valid and the output always ready,
-  and its write check has not been seen to fail on a planted fault.
+  from every first lane and with `out_ready` held low, at the ports. The
+  write rule allows about twice the stalls that the block makes (59 for 120
+  column boundaries at E = 8,192 in `test-rrec-deint`), so an input held
+  back one cycle in eight, applied to a copy as a deliberate test bug, was
+  caught only at E = 40, and write stalls that the input window absorbs
+  after the last beat are taken are not seen.
   The Verification chapter (section Uplink decoding) gives the plan of its
   tests. Of these only the case generator `dv/py/uci_cases.py` and its check
   (`test-uci-cases`, which decodes nothing) exist.
