@@ -379,7 +379,7 @@ gal_cons spends 16,726 cells at ``enc-n128`` in its reliability ranking and
 10,331 in its interleaver table, which holds K up to 64 in entries of 6 bits.
 Its schedule RAM is one ``fakeregfile_128x64`` macro. The ranking walks 16
 positions a cycle and passes 64, whatever the N, so it shrinks little with
-the encoder's N (20,277 cells at N = 256).
+the encoder's N (20,277 cells at ``enc-n256``, below).
 
 gal_enc stays past 40,000 cells at its build, and none of the smaller builds
 that were tried brings it under it. It spends 21,949 cells at ``enc-n128`` in
@@ -390,34 +390,61 @@ beats. These widths are set by the output rate, the mask beat and the bus,
 not by a base size, and an encoder N of 64 does not elaborate (see above).
 gal_enc is therefore laid out as its parts (section Parts of gal_enc).
 
-Other builds were synthesized on the way, with the same target. gal_node was
-64,406 cells (7,902 um^2, +319 ps) at ``list2-n128`` with the RTL of 9324cd9,
-27,721 in each of its two paths. Of a path, 15,637 cells rank the codewords
-of the repetition classes, 9,168 prepare the lane sums and 2,729 decode SPC
+``make synth SYNTH_TOP=<module> LAYOUT_BUILD=<build>`` gave these figures at
+builds that are not the unit's own. ``enc-n256`` (encoder and decoder N of
+256) is defined in ``syn/builds.mk`` but is not in ``LAYOUT_BUILDS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - Area
+     - Worst setup slack
+     - Largest parts
+     - RTL
+   * - gal_node
+     - ``list2-n128``
+     - 64,406
+     - 7,902 um^2
+     - +319 ps
+     - 27,721 cells in each of its two paths
+     - 9324cd9
+   * - gal_crc
+     - ``list1-n128``
+     - 45,515
+     - 5,344 um^2
+     - +382 ps
+     -  
+     - 9b78466
+   * - gal_crc
+     - ``list2-n64``
+     - 41,436
+     - 5,163 um^2
+     - +399 ps
+     -  
+     - 9b78466
+   * - gal_cons
+     - ``enc-n256``
+     - 56,990
+     - 8,653 um^2
+     - +626 ps
+     - interleaver table 27,131 cells (K up to 164), ranking 20,277
+     - 1a37162
+   * - gal_enc
+     - ``enc-n256``
+     - 70,845
+     - 8,681 um^2
+     - +612 ps
+     - output stage 25,141 cells, load stage 23,184, assembly stage 16,063
+     - 2b9943f
+
+Of each gal_node path at ``list2-n128``, 15,637 cells rank the codewords of
+the repetition classes, 9,168 prepare the lane sums and 2,729 decode SPC
 nodes. The node classes set these (16 codewords over 8 lanes), not a base
 size, so gal_node is laid out with one path, where they come to 16,167, 8,929
-and 3,088 cells. gal_tree was 38,028 cells at ``list2-n128`` on an earlier
-RTL, in a run stopped before its timing step. With the RTL of 9b78466,
-gal_crc was 45,515 cells (5,344 um^2, +382 ps) at ``list1-n128`` and 41,436
-(5,163 um^2, +399 ps) at ``list2-n64``. It was 38,175 cells (4,780 um^2,
-+403 ps) at ``list2-n64`` with the RTL of 9324cd9, before the abandonment
-rule formed both sides for every slot, 58,008 at L = 2 with N = 512 in an
-earlier run, and 48,785 at ``list2-n128`` with its sizes derived but its
-chunk counters one bit short.
-gal_rrec was 40,770 cells (5,452 um^2, +612 ps) at a decoder N of 256, and
-23,258 at encoder and decoder N of 128 with an f/g width of 32.
-
-gal_cons and gal_enc were synthesized at ``enc-n256`` (encoder and decoder N
-of 256) before. gal_cons was 56,990 cells there (8,653 um^2, +626 ps, RTL
-1a37162), of which 27,131 were its interleaver table of K up to 164 and
-20,277 its ranking, and gal_enc was 70,845 (8,681 um^2, +612 ps, RTL
-2b9943f), of which 25,141 were its output stage, 23,184 its load stage and
-16,063 its assembly stage. At encoder and decoder N of 128 with the 4,096-bit
-macro limit, gal_cons grew to 67,595 cells, because its schedule RAM was
-built from flip-flops (20,664 cells). An earlier run of gal_enc at
-``enc-n128``, before its segment store followed the encoder N, gave 64,646
-cells (+489 ps), 23,184 of them in the load stage with its store of eight
-beats.
+and 3,088 cells (``list1-n128``, RTL of 9b78466, above).
 
 Parts of gal_enc
 ----------------
@@ -472,10 +499,13 @@ a register of gal_enc_asm through gal_enc_load and back into gal_enc_asm. Each
 layout times its own share of that path against the port delays of the table
 at the top of this chapter. That share is the worst setup path of
 gal_enc_load's layout, with +34 ps at WC. No run times the whole path after
-layout, because the parts are not linked. In synthesis with the earlier SDC,
-which left 667 ps between the ports, gal_enc_load alone had +328 ps on it, its
-worst slack, and in gal_enc whole no path into gal_enc_asm's registers had
-less than +690 ps.
+layout, because the parts are not linked. With the earlier SDC, which gave
+every data port 500 ps in and out and so left 667 ps between the ports,
+``make synth SYNTH_TOP=gal_enc_load`` gave +328 ps on it, gal_enc_load's
+worst slack, and ``make synth SYNTH_TOP=gal_enc`` no path into gal_enc_asm's
+registers under +690 ps, both on the RTL of 32d9fc2 (Synthesis chapter,
+section Parts of gal_enc). ``make synth`` now applies the split budgets, so
+no target of this tree gives these two figures.
 
 gal_enc_xform drives both codeword buffers (2,048 bits) to its ports and
 gal_enc_out reads them, so each of the two has more than 2,100 ports. At the
@@ -1124,12 +1154,13 @@ gal_sort detailed routing
 
 gal_sort compares every pair of its 32 candidate metrics in its first stage,
 straight from its input ports, so each of the 384 metric bits drives 31
-comparators spread over the compare matrix. Its global route has 359,568 um
-of wire, about 2.2 times that of gal_srch (162,118 um in an earlier run) on
-about the same cell area, and its first
-detailed-routing pass ended with 18,614 violations, twice the count of any
-other unit. The count fell in every later pass, so the compare was kept as
-it is. The router's memory rose to 12.9 GB, the most of any unit, which is
+comparators spread over the compare matrix. The global route of its row in
+section Runs (``make pnr UNIT=gal_sort``) has 359,568 um of wire, about 2.2
+times the 162,118 um of the first gal_srch run of section Stopped runs
+(``make pnr UNIT=gal_srch`` on an earlier tree) on about the same cell area,
+and its first detailed-routing pass ended with 18,614 violations, the most of
+any unit. The count fell in every later pass, so the compare was kept as
+it is. The router's memory rose to 12.9 GB, which is
 why its runs beside other layouts were stopped (section Stopped runs).
 
 ``syn/config.mk`` places gal_sort at 50% utilization, against 45% for the

@@ -169,9 +169,11 @@ deinterleaver, which no unit instantiates.
 The modules of gal_node's eight paths are synthesized once and instanced
 eight times (``syn/share_paths.tcl``), which takes its synthesis from 68 to
 about 12 minutes without changing what is timed (24 minutes beside other
-work at two list engines). The list-step stage searches of ``syn/timing.tcl`` took more than an hour for
-gal_node, and gal_tree's were stopped before they ended, so the rows of both
-below are from earlier runs of their RTL.
+work at two list engines). The list-step stage searches of ``syn/timing.tcl`` take more than an hour for
+gal_node, so the port rows of gal_tree and gal_node below (earlier run) come
+from ``make synth SYNTH_TOP=gal_tree`` on the one-engine RTL of 6387869 and
+``make synth SYNTH_TOP=gal_node`` on that of ebaaed6 or earlier, with the
+stage searches on.
 
 The list-step loop, stage by stage, as ``syn/timing.tcl`` prints it for each
 unit timed alone (a port stage includes the 500 ps port delay of the earlier
@@ -303,14 +305,17 @@ Parts of gal_enc
 gal_enc is laid out as its four parts (Layout chapter, section Parts of
 gal_enc), so each part was synthesized alone by ``make synth
 SYNTH_TOP=<part> NUM_CORES=2``, two runs at a time, and gal_enc whole by
-``make synth SYNTH_TOP=gal_enc NUM_CORES=2``, all from the RTL of 32d9fc2. A
-part alone takes the port delays of ``syn/constraint.sdc`` as a unit does.
+``make synth SYNTH_TOP=gal_enc NUM_CORES=2``, all from the RTL of 32d9fc2.
+These runs were timed with the earlier SDC, which gave every data port of a
+part 500 ps in and out, as it did for a unit. ``syn/constraint.sdc`` now gives
+a part the split budgets of a unit (Layout chapter), and this chapter gives
+no synthesis of the parts with them.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - Worst setup slack alone
+     - Worst setup slack alone, earlier SDC
      - Cells alone
      - Area alone (um^2)
      - Cells in gal_enc
@@ -344,9 +349,10 @@ The parts alone come to 92,895 cells and 11,363 um^2. gal_enc whole gave
 96,947 cells (11,923 um^2, +538 ps), of which 3,652 cells (466 um^2) are its
 own front end and queues and 93,295 are its parts. Each part alone is within
 238 cells of its instance in gal_enc, and the four together are 400 cells
-(0.4%) fewer. The 95,830 cells of gal_enc in the table above are from the RTL
-of 8a9da34, before the later changes to gal_enc_out, gal_enc_asm and the RAM
-wrappers.
+(0.4%) fewer. The full-size cells of gal_enc in the Layout chapter (section
+Layout builds) are from ``make synth SYNTH_TOP=gal_enc`` on the RTL of
+8a9da34, and those in the table at the top of this chapter from the RTL of
+4a00c5d.
 
 
 Channel deinterleaver

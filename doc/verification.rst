@@ -197,12 +197,9 @@ edge from both sides.
      - ``irq`` rises exactly four edges after the write response that
        brings the pending count to COAL_COUNT, and exactly COAL_TIMER plus
        four edges after the response of a lone record, and a CPL_HEAD write
-       that consumes nothing restarts the timer. The test first found one
-       edge more than the interface chapter then gave, which had CPL_TAIL
-       advance at the response edge itself. The response reaches gal_host
-       through gal_dma's registered output, so that timing cannot hold in a
-       design whose unit boundaries are registered, and the chapter now
-       gives the edge after it
+       that consumes nothing restarts the timer. CPL_TAIL advances at the
+       edge after the response, which passes gal_dma's registered output
+       (Interface chapter, section Completion ring)
    * - index writes as the block moves the other index
      - ``index_race``
      - a CPL_HEAD write swept across the edge at which a record's response
@@ -1539,12 +1536,11 @@ The full-size rows are of ``make test-engine JOBS=2``, which passes all 28
 runs. At N = 128 few noisy codewords are decoded, so fewer decodes run to
 their last node than at full size.
 
-The gal_crc test at ``list2-n128`` found that the chunk count did not fit
-its counters when a code filled every chunk (K of 121 to 128 at N = 128, and
-by the same count K of 57 to 64 at N = 64), so the decode never ended and the
-watchdog failed the run. The counters are now one bit wider. The engine test
-at ``list2-n128`` found that gal_tree_exec did not record an abort that came
-while it drained after the last node, which it now does.
+A code with K of 121 to 128 at N = 128, or of 57 to 64 at N = 64, fills
+every chunk of gal_crc, so gal_crc's chunk counters hold the chunk count
+itself (``CrcChunkW`` in ``gal_pkg``). gal_tree_exec
+marks the end it reports as aborted when an abort comes while it drains
+after the last node.
 
 Coverage
 --------
@@ -1927,11 +1923,11 @@ earlier trees passed under that rule.
 
 gal_dma's ``m_axi_wlast`` is the ``last`` bit of the W channel's register
 slice, and each ``*_wr_rsp_err`` is the head of a client's response FIFO.
-Neither store is reset, so both held X until the first beat or response
-passed through them. gal_dma_wr now drives each of these outputs as the AND
-of its valid and the stored bit, so it is 0 after reset and the data stores
-stay without reset. The final netlist of gal_dma's layout is of the RTL
-before this change and still fails.
+Neither store is reset, so gal_dma_wr drives each of these outputs as the
+AND of its valid and the stored bit, which is 0 after reset while the data
+stores stay without reset. The gal_dma rows of the Layout chapter are of RTL
+with these ANDs, and that chapter gives the result of ``make gate-reset
+UNIT=gal_dma`` on their final netlists.
 
 Whole design
 ~~~~~~~~~~~~
@@ -2151,10 +2147,11 @@ stage before it. The verdicts of the equivalence proofs are read once
 
 ``.ci/run`` times every stage in a subshell of its own. Bash's ``time`` adds
 the processor time of every child that the shell reaps while it runs, and the
-side stages are children of the same shell, so a side stage that ended
-during the test stage used to be counted in the test stage as well. The
-printed test figures of the runs below carry this error, and the share of
-the test stage itself is given beside them.
+side stages are children of the same shell, so without the subshells a side
+stage that ends during the test stage is counted in the test stage as well.
+The runs below of trees whose ``.ci/run`` had no subshells print test
+figures with this error, and the share of the test stage itself is given
+beside them where it is known.
 
 The figures below are processor times (user and system, from
 ``/usr/bin/time``) of single steps with an empty ccache in ``build/ccache``.
@@ -2286,14 +2283,15 @@ tens of seconds at most. The steps in this table and the unit targets add up
 to about 2,500 s. The test stages of the later eight-core and six-core runs
 used about 2,900 s each once the side stages are taken out of their figures.
 
-A mutant row used to rebuild its unit testbench without coverage and run the
-unit's whole test, so the first row of each test compiled from nothing. A row
-now builds the copy with coverage, as ``make test`` does, so ccache serves it
-the objects of the test stage, and it runs only the runs whose coverage data
-shows its line executed. The gal_dma rows, for example, stopped after 1 to 7 of
-the 24 to 45 runs that executed their lines. In the last full run of
-``.ci/run`` on eight cores before these changes, ``make mutants`` took 3,900 s
-of processor time and ``make mutants-eqy`` 1,740 s.
+A mutant row builds its copy with coverage, as ``make test`` does, so ccache
+serves it the objects of the test stage, and it runs only the runs whose
+coverage data shows its line executed. In the run of ``make mutants
+MUTANT_ROWS="M01 M02 M03" JOBS=2`` in the table of single steps above, the
+gal_dma rows stopped after 1 to 7 of the 24 to 45 runs that executed their
+lines. A full run of ``.ci/run`` on eight cores of an earlier tree, whose
+rows built their testbench without coverage and ran the unit's whole test,
+took 3,900 s of processor time in ``make mutants`` and 1,740 s in ``make
+mutants-eqy``. No target of this tree reproduces that run.
 
 eqy split gal_sort into 12,456 partitions for M05 and M06 and proved each in a
 process of its own. After 683 s of processor time it had proved 3,101 of them
@@ -2414,18 +2412,18 @@ two set the wall time of the run. The one-engine release tree (2f0be07)
 took 2,623 s on two cores, with test 2,297 s and mutants 2,621 s of wall
 time.
 
-Two earlier full runs of ``.ci/run`` were made on an 8-core machine that other
-builds shared, each with an empty HOME and a cold build folder. On six
-cores (``taskset -c 2-7``, ``JOBS=6``) the final tree took 1,583 s of wall
-time and printed about 12,600 s of processor time: test 7,160 s (about
-2,910 s of its own), mutants 3,393 s, formal 1,218 s, mutants-eqy 306 s,
-lint 294 s and elab 256 s, about 8,400 s once counted once. It failed only
-in gal_srch's cover task, whose depth was then raised from 24 to 26. On two
-cores (``taskset -c 0,1``, ``JOBS=2``) a tree with the CI changes but before
-the engine, node, sort and build changes was stopped after 110 minutes in
-the mutant rows. Its test stage took 4,768 s of wall time and printed 3,875 s of
-processor time (about 3,300 s of its own), formal 4,994 s and 1,521 s beside
-it, and its elab stage was killed by the system for lack of memory. The
-printed test figure on six cores was nearly twice the one on two because the
-mutants stage ended during the test stage on six cores and had not ended on
-two.
+Two full runs of ``.ci/run`` of trees before the one-engine release, whose
+``.ci/run`` had no subshells, were made on an 8-core machine that other
+builds shared, each with an empty HOME and a cold build folder. No target of
+this tree reproduces them. On six cores (``taskset -c 2-7``, ``JOBS=6``) the
+run took 1,583 s of wall time and printed about 12,600 s of processor time:
+test 7,160 s (about 2,910 s of its own), mutants 3,393 s, formal 1,218 s,
+mutants-eqy 306 s, lint 294 s and elab 256 s, about 8,400 s once counted
+once. It failed only in gal_srch's cover task (``srch:cover``). The run on
+two cores (``taskset -c 0,1``, ``JOBS=2``), of an older tree, did not finish
+its mutant rows and gives no total, and its elab stage ran out of memory.
+Its test stage took 4,768 s of wall time and printed 3,875 s of processor
+time (about 3,300 s of its own), and formal took 4,994 s and 1,521 s beside
+it. The printed test figure on six cores is nearly twice the one on two,
+because the mutants stage ended during the test stage on six cores and not
+on two.

@@ -421,8 +421,10 @@ and `dv/formal/known_failures.txt`.
   release reaches the units 2.3 ps after the 50 ps that their layouts assume
   at the fast corner, with no clock skew between the synchronizer and the
   units. The list-step stages of `syn/timing.tcl` take more than an hour
-  for gal_node alone, and those rows of gal_tree and gal_node come from
-  earlier runs.
+  for gal_node alone, so the port rows of gal_tree and gal_node in the
+  Synthesis chapter come from `make synth SYNTH_TOP=gal_tree` on the
+  one-engine RTL of 6387869 and `make synth SYNTH_TOP=gal_node` on that of
+  ebaaed6 or earlier, timed with the earlier SDC.
 - Gate level: the whole design runs a top-level test on its netlist only at
   the build `top-small` (decoder and encoder N of 128, L = 2, 654,054 cells
   at two list engines), because the Verilator build needs some 14 GB even
