@@ -63,7 +63,7 @@ QUICK_BUILDS := $(DMA_BUILD)/obj/Vgal_dma_tb $(DMA_BUILD)/ram_array/Vgal_ram_tb 
 $(QUICK_BUILDS): export OPT := $(QUICK_OPT)
 
 .PHONY: all lint lint-verilator lint-slang lint-builds elab test test-builds synth synth-top pnr \
-  pnr-route pnr-report
+  pnr-route pnr-report pnr-corners
 
 all: lint test elab
 
@@ -152,6 +152,14 @@ pnr-route:
 # the layout row of a finished run: make pnr-report UNIT=<module>
 pnr-report:
 	python3 syn/pnr_report.py $(PNR_WORK) $(UNIT)
+
+# the corner report of a finished run again, against the tree's SDC, and its row:
+# make pnr-corners UNIT=<module>. the old report goes first, because it is newer than the final
+# database and would pass for a new one if the step did not start
+pnr-corners:
+	rm -f $(PNR_WORK)/reports/asap7/$(UNIT)/base/pnr_corners.rpt
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) RUN_LOG_NAME_STEM=corners
+	python3 syn/pnr_report.py $(PNR_WORK) $(UNIT) --target '`pnr-corners UNIT=$(UNIT)`'
 
 # synthesis and pre-placement timing of the whole design or of one unit:
 # make synth [SYNTH_TOP=<module>] [LAYOUT_BUILD=<build>]

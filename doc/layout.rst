@@ -97,6 +97,9 @@ Targets
        in ``build/pnr/<module>``, then the corner report and the table row
    * - ``make pnr-report UNIT=<module>``
      - the table row of a finished run
+   * - ``make pnr-corners UNIT=<module>``
+     - the corner report of a finished run again, against the tree's SDC,
+       and the table row
    * - ``make gate-reset UNIT=<module>``
      - the gate-level reset check of a unit's netlist (Verification chapter,
        section Gate level)
@@ -105,17 +108,23 @@ After the flow, ``syn/pnr_corners.tcl`` loads the final database with the
 flow's own extracted parasitics and writes the worst setup, hold, recovery and
 removal slack at each corner, the nets of two or more pins with no wire, the
 cells (fillers, decaps and taps excluded), the macros, the core area and the
-utilization. ``syn/pnr_report.py`` prints the row from that report, the
-router's DRC report and the stage logs. Run time is the sum of the stage logs'
-elapsed times, and memory is the largest peak of any stage. The script exits
-non-zero on a missing report, an unparsed or repeated line, a router DRC
-violation, an unrouted net, a corner with no recovery or removal path, a
-negative slack at either corner, a corner report older than the final
-database, or a log of stages 1 to 5 newer than it, which a run started again
-after the last finished one leaves. The worst setup slack is taken over every
-maximum check, recovery included, and the worst hold slack over every minimum
-check, removal included, so a hold figure equal to the removal figure is that
-of a reset pin.
+utilization. It times the database against the tree's ``syn/constraint.sdc``
+rather than the copy that the flow wrote, so ``make pnr-corners`` signs off a
+finished layout again after a budget changes, without laying it out again. The
+SDC is copied into the results folder as ``pnr_corners.sdc``, because the
+flow's loader reads an SDC only from there. ``make pnr-corners`` removes the
+earlier corner report before it starts, because that report is newer than the
+final database and would pass for the new one if the step did not run.
+``syn/pnr_report.py`` prints the row from that report, the router's DRC report
+and the stage logs. Run time is the sum of the stage logs' elapsed times, and
+memory is the largest peak of any stage. The script exits non-zero on a
+missing report, an unparsed or repeated line, a router DRC violation, an
+unrouted net, a corner with no recovery or removal path, a negative slack at
+either corner, a corner report older than the final database, or a log of
+stages 1 to 5 newer than it, which a run started again after the last finished
+one leaves. The worst setup slack is taken over every maximum check, recovery
+included, and the worst hold slack over every minimum check, removal included,
+so a hold figure equal to the removal figure is that of a reset pin.
 
 Unit settings
 -------------

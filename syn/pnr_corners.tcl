@@ -1,5 +1,14 @@
+# the report of an earlier step goes first, so that a step that stops leaves none
+set report_path $::env(REPORTS_DIR)/pnr_corners.rpt
+file delete -force $report_path
+
+# the final database is timed against the tree's SDC rather than the copy that the flow wrote,
+# so that a finished layout is signed off against the budgets of the tree. load_design reads
+# the SDC from the results folder only, so the tree's file is copied there
+set sdc_copy pnr_corners.sdc
+file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/$sdc_copy
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+load_design 6_final.odb $sdc_copy
 set_propagated_clock [all_clocks]
 
 # the flow's own sign-off parasitics; without them the figures would be estimates
@@ -13,8 +22,6 @@ read_spef $spef
 set sta_recovery_removal_checks_enabled 1
 
 # written under a temporary name, so a run that stops part way leaves no report
-set report_path $::env(REPORTS_DIR)/pnr_corners.rpt
-file delete -force $report_path
 set report [open $report_path.tmp w]
 
 # worst slack per corner

@@ -145,7 +145,7 @@ stages still run.
 | `test-top-search-engines [BENCH_RESEED=<n>]` | `search_bench` at threshold 0 in this build and in the build `engine1` (built in `build/builds/engine1`), with each benchmark run's stimulus drawn from `BENCH_RESEED` so that both builds run the same benchmark. It fails unless this build takes at most 60% of the one-engine cycles with both memory models and every planted DCI is found in both. It is not part of `test` or CI |
 | `synth [SYNTH_TOP=<module>] [LAYOUT_BUILD=<build>] [SYNTH_STAGES=0]` | synthesis and pre-placement timing at the slow corner of the whole design, of one unit or of one of gal_enc's parts, at full size or at a layout build, with slack, cells and area per unit and the list-step loop stage by stage unless `SYNTH_STAGES=0` |
 | `test-builds` | the unit tests of the layout units at their layout builds, not part of `test` or CI |
-| `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc` for a unit or a part of gal_enc, detailed routing onward from a kept global route, and the table row of a finished run |
+| `pnr UNIT=<module>`, `pnr-route UNIT=<module>`, `pnr-report UNIT=<module>`, `pnr-corners UNIT=<module>` | the OpenROAD flow on ASAP7 from `syn/config.mk` and `syn/constraint.sdc` for a unit or a part of gal_enc or gal_cons, detailed routing onward from a kept global route, the table row of a finished run, and the corner report of a finished run again against the tree's SDC with its row |
 | `synth-top [SYNTH_KEEP=<modules>] [LAYOUT_BUILD=<build>]` | whole-design timing at the slow corner from the unit netlists and gal_top's own netlist, with the cells and area of every unit, and the release of `core_rst_n` at every unit's `rst_n` against the reset budget of `syn/constraint.sdc` |
 | `gate-reset UNIT=<module> [LAYOUT_BUILD=<build>] [GATE_SOURCE=<build folder>]` | a unit's synthesized or routed netlist (for gal_top, the netlists of `synth-top`) in Icarus from X through reset, failing on any control bit that is not 0 or 1, struct fields included |
 | `gate-decode [GATE_TEST=<test>] [LAYOUT_BUILD=<build>]`, `gate-decode-build` | one top-level test, `decode_latency` unless given, on the netlists of `synth-top` in Verilator, at the build when given, and the build of its model alone, so that the compile can be held under a lock |
