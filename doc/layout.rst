@@ -15,18 +15,28 @@ of 50 ps, and the driving unit must provide it through a minimum output delay
 of -50 ps. Most unit outputs leave a register, so by default the receiving
 unit gets the larger share of the cycle.
 
-Inside gal_cons and gal_enc the parts take the same budgets at their ports,
-but some connections between two parts pass through the unit's own cells,
-which are not laid out. gal_enc_asm's ``idle`` reaches its own
-``start_valid`` through gal_enc's start logic, and gal_host's
-``host_enc_abort`` reaches the start inputs of gal_enc_load and gal_enc_asm
-through gal_enc's abort select. gal_cons_rank's ``idle`` and gal_cons_pi's
-``busy`` reach the start inputs of all three parts of gal_cons through its
-build queue logic, and gal_cons_sched's ``info_ready`` reaches gal_cons_rank's
-``beat_ready`` through a select. Such a path has the two default budgets,
-1,667 ps in all, and nothing is left for the cells between. These paths are
-timed only before placement, in ``make synth SYNTH_TOP=gal_cons``, ``make
-synth SYNTH_TOP=gal_enc`` and ``make synth-top``.
+Inside gal_cons and gal_enc the parts take the same budgets at their ports.
+Some connections between two parts, or from gal_host to a part, pass through
+the unit's own cells with no register on the way, and these cells are not
+laid out. gal_enc_asm's ``idle`` reaches its own ``start_valid`` through
+gal_enc's start logic, and gal_host's ``host_enc_abort`` reaches the start
+inputs of gal_enc_load and gal_enc_asm through gal_enc's abort select.
+gal_cons_rank's ``idle`` and gal_cons_pi's ``busy`` reach the start inputs
+of all three parts of gal_cons through its build queue logic,
+gal_cons_sched's ``info_ready`` reaches gal_cons_rank's ``beat_ready``
+through a select, and gal_cons_rank's ``beat_valid`` and ``beat_frozen``
+reach gal_cons_sched through a gate and inverters. Each of these connections
+is split three ways (``own_cell_shares`` in the SDC). The maximum output
+delay of the driving side and the maximum input delay of the receiving part
+add up to more than the period, and the excess is the share of the own cells
+between them. The shares were chosen from the port timing of the parts'
+synthesized netlists and of the parts already laid out, so that these still
+meet them (section Runs with the own-cell shares). A port that is on
+more than one of these connections has one budget, and the SDC stops if two
+rows give it different ones or if the shares of a row do not add up to the
+period. The connections are timed whole only before placement, in ``make
+synth SYNTH_TOP=gal_cons``, ``make synth SYNTH_TOP=gal_enc`` and ``make
+synth-top``.
 
 .. list-table::
    :header-rows: 1
@@ -66,6 +76,52 @@ synth SYNTH_TOP=gal_enc`` and ``make synth-top``.
      - 600 ps
      - 1,067 ps
      - gal_srch selects the pair from it
+   * - ``host_enc_abort`` (gal_host) to ``start_valid`` of gal_enc_load and
+       to ``start_valid`` and ``mask_open`` of gal_enc_asm
+     - 967 ps
+     - 1,267 ps
+     - leaves 567 ps for gal_enc's abort select and start logic
+   * - ``idle`` to ``start_valid`` (gal_enc_asm to itself)
+     - 967 ps
+     - 1,167 ps
+     - leaves 467 ps for gal_enc's start logic
+   * - ``idle`` to ``start_valid`` (gal_cons_rank to itself)
+     - 867 ps
+     - 1,267 ps
+     - leaves 467 ps for gal_cons's start logic
+   * - ``idle`` of gal_cons_rank to ``start_valid`` of gal_cons_pi and
+       gal_cons_sched
+     - 917 ps
+     - 1,267 ps
+     - leaves 517 ps for the start of a build
+   * - ``busy`` of gal_cons_pi to ``start_valid`` of gal_cons_rank
+     - 867 ps
+     - 1,167 ps
+     - leaves 367 ps for the build's claim on gal_cons_rank
+   * - ``busy`` of gal_cons_pi to the start fields of gal_cons_rank
+       (``start_n_log2``, ``start_mode``, ``start_e``, ``start_k``,
+       ``start_pc_count``, ``start_pc_wm``)
+     - 1,167 ps
+     - 1,167 ps
+     - leaves 667 ps for the select between an encoder request and a build,
+       which drives every field
+   * - ``busy`` of gal_cons_pi to ``start_valid`` of gal_cons_pi and
+       gal_cons_sched
+     - 917 ps
+     - 1,167 ps
+     - leaves 417 ps for the start of a build
+   * - ``info_ready`` of gal_cons_sched to ``beat_ready`` of gal_cons_rank
+     - 867 ps
+     - 1,267 ps
+     - leaves 467 ps for the select by the owner of gal_cons_rank
+   * - ``beat_valid`` of gal_cons_rank to ``info_valid`` of gal_cons_sched
+     - 867 ps
+     - 1,267 ps
+     - leaves 467 ps for the gate by the owner of gal_cons_rank
+   * - ``beat_frozen`` of gal_cons_rank to ``info_word`` of gal_cons_sched
+     - 1,067 ps
+     - 1,067 ps
+     - leaves 467 ps for the inverters between them
 
 The rst_n of a unit is core_rst_n, driven by the second flop of
 gal_rst_sync in gal_top. It falls asynchronously and rises on a clock edge,
@@ -75,9 +131,14 @@ pnr`` checks recovery and removal at every reset pin of the unit at both
 corners. gal_top's own reset buffers must deliver the rise to each unit's
 rst_n within these limits, which ``make synth-top`` checks in the whole design
 (Synthesis chapter, section Reset release in the whole design). The parts of
-gal_cons and gal_enc take the same input delay, although their rst_n comes
-from the unit's rst_n through the unit's own reset buffers, which are not
-laid out and have no share of this budget. The only timing exception is a
+gal_cons and gal_enc take the same input delay. Neither unit has a reset
+buffer of its own, in its RTL or in its synthesized netlist, so the unit's
+rst_n runs straight to the rst_n of each part and to the clear pins of the
+unit's own registers. ``make synth-top`` checks the release at the unit's
+rst_n, and before placement it reaches the parts' rst_n at the same time,
+as no cell lies between. What the wire and buffers across the unit's own
+cells add after placement has no share of the budget and is not checked,
+because the whole design is not laid out. The only timing exception is a
 false path from gal_top's rst_n port, which meets only the clear pins of
 gal_rst_sync.
 
@@ -534,14 +595,15 @@ Runs with the split budgets
 ---------------------------
 
 Each run below was made with ``make pnr UNIT=<module>`` and four threads
-(``NUM_CORES=4``) on a clone of the tree at a70f4f7, with the SDC described at
-the top of this chapter. Two layouts ran side by side on the eight cores, with
-testbench builds, simulations and syntheses of other work beside them. The RTL
-of these units is that of their earlier runs below, but for comments and for
-gal_tree's buffer index widths, which are now taken from gal_pkg at the same
-values. Recovery and removal are those of the reset pins, timed from the input
-delay of ``rst_n``. ``make gate-reset UNIT=<module>`` passes on the final
-netlist of each.
+(``NUM_CORES=4``) on a clone of the tree at a70f4f7, with the split budgets
+described at the top of this chapter but without the own-cell shares. Two
+layouts ran side by side on the eight cores, with testbench builds,
+simulations and syntheses of other work beside them. The RTL of these units is
+that of their earlier runs below, but for comments and for gal_tree's buffer
+index widths, which are now taken from gal_pkg at the same values. Recovery
+and removal are those of the reset pins, timed from the input delay of
+``rst_n``. ``make gate-reset UNIT=<module>`` passes on the final netlist of
+each.
 
 .. list-table::
    :header-rows: 1
@@ -660,6 +722,76 @@ inputs and outputs alike and made ``rst_n`` a false path. Those budgets do not
 add up across a port and leave the release of the reset untimed, so these
 units are not signed off against the current SDC until they are laid out
 again. Every other row of this chapter was also made with the earlier SDC.
+
+Runs with the own-cell shares
+-----------------------------
+
+The five parts of gal_cons and gal_enc above were timed again against the SDC
+with the own-cell shares by ``make pnr-corners UNIT=<part>``, each from a copy
+of its finished run (the final database and parasitics, the router's DRC
+report and the stage logs), without laying it out again. The shares move only
+maximum delays, so hold, recovery and removal are those of the runs above.
+gal_cons_sched's worst setup path is now the one to its ``info_ready`` output,
+which gives 200 ps of its side to the own cells, and gal_cons_pi's the one to
+its ``busy`` output, which gives 100 ps. The worst setup paths of
+gal_enc_load, gal_enc_asm and gal_enc_xform do not touch a port of an own-cell
+connection, so their figures are unchanged. gal_enc_xform has no port on an
+own-cell connection and was timed again only to confirm that its figures hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Setup slack WC / BC, split budgets
+     - Setup slack WC / BC, own-cell shares
+     - Hold slack WC / BC
+     - Recovery slack WC / BC
+     - Removal slack WC / BC
+     - Make target
+   * - gal_cons_pi
+     - +211 / +422 ps
+     - +111 / +322 ps
+     - +40 / +8 ps
+     - +1010 / +1094 ps
+     - +40 / +43 ps
+     - ``pnr-corners UNIT=gal_cons_pi``
+   * - gal_cons_sched
+     - +357 / +490 ps
+     - +157 / +290 ps
+     - +36 / +20 ps
+     - +1006 / +1101 ps
+     - +36 / +40 ps
+     - ``pnr-corners UNIT=gal_cons_sched``
+   * - gal_enc_load
+     - +34 / +262 ps
+     - +34 / +262 ps
+     - +40 / +23 ps
+     - +906 / +1018 ps
+     - +40 / +48 ps
+     - ``pnr-corners UNIT=gal_enc_load``
+   * - gal_enc_asm
+     - +132 / +312 ps
+     - +132 / +312 ps
+     - +28 / +14 ps
+     - +750 / +978 ps
+     - +28 / +35 ps
+     - ``pnr-corners UNIT=gal_enc_asm``
+   * - gal_enc_xform
+     - +97 / +514 ps
+     - +97 / +514 ps
+     - +22 / +15 ps
+     - +1162 / +1161 ps
+     - +22 / +34 ps
+     - ``pnr-corners UNIT=gal_enc_xform``
+
+With the SDC as it was before the own-cell shares, ``make pnr-corners``
+gave gal_cons_sched the figures of its run exactly, so timing against the
+tree's SDC refers the port delays to the same register clock pin as the
+flow's copy does. gal_cons_rank and gal_host have not been laid out with
+the own-cell shares. gal_cons_rank carries the most of them,
+on ``idle``, ``start_valid``, its start fields, ``beat_ready``,
+``beat_valid`` and ``beat_frozen``, and gal_host only on
+``host_enc_abort``.
 
 Runs
 ----

@@ -28,17 +28,40 @@ set_output_delay -max $output_max -clock clk -reference_pin $clock_reference [al
 set_output_delay -min $output_min -clock clk -reference_pin $clock_reference [all_outputs]
 
 # connections split otherwise, as driving unit, receiving unit, ports and the receiving unit's
-# share. gal_tree passes crc_tree_stop and crc_tree_room on to tree_node_go, and gal_enc_load
-# answers rd_seg and rd_index on rd_data, in the same cycle, so each of these units keeps room
-# between its own two budgets. before placement the read select of gal_crc's verdict queue
-# drives about 120 loads from one cell, so gal_srch gives part of its side of a verdict to
-# gal_crc. the buffer field, the top bit, picks the pair in gal_srch and keeps the default split
+# input delay, which is the driving unit's share of the cycle. gal_tree passes crc_tree_stop
+# and crc_tree_room on to tree_node_go, and gal_enc_load answers rd_seg and rd_index on
+# rd_data, in the same cycle, so each of these units keeps room between its own two budgets.
+# before placement the read select of gal_crc's verdict queue drives about 120 loads from one
+# cell, so gal_srch gives part of its side of a verdict to gal_crc. the buffer field, the top
+# bit, picks the pair in gal_srch and keeps the default split
 set port_shares {
   gal_crc gal_tree {crc_tree_stop crc_tree_room} 400
   gal_tree gal_node {tree_node_go} 800
   gal_enc_asm gal_enc_load {rd_seg rd_index} 400
   gal_enc_load gal_enc_asm {rd_data} 934
   gal_crc gal_srch {crc_srch_verdict} 1000
+}
+
+# connections that pass through the own cells of gal_cons or gal_enc with no register on the
+# way. these cells are not laid out, so the driving side and the receiving part leave them a
+# share of the cycle. a row holds the driving unit and its outputs, the receiving part and its
+# inputs, then the driving, own-cell and receiving shares, which add up to the period. a port
+# on several rows must get the same share on each
+set own_cell_shares {
+  gal_host {host_enc_abort} gal_enc_load {start_valid} 400 567 700
+  gal_host {host_enc_abort} gal_enc_asm {start_valid mask_open} 400 567 700
+  gal_enc_asm {idle} gal_enc_asm {start_valid} 500 467 700
+  gal_cons_rank {idle} gal_cons_rank {start_valid} 400 467 800
+  gal_cons_rank {idle} gal_cons_pi {start_valid} 400 517 750
+  gal_cons_rank {idle} gal_cons_sched {start_valid} 400 517 750
+  gal_cons_pi {busy} gal_cons_rank {start_valid} 500 367 800
+  gal_cons_pi {busy} gal_cons_rank
+    {start_n_log2 start_mode start_e start_k start_pc_count start_pc_wm} 500 667 500
+  gal_cons_pi {busy} gal_cons_pi {start_valid} 500 417 750
+  gal_cons_pi {busy} gal_cons_sched {start_valid} 500 417 750
+  gal_cons_sched {info_ready} gal_cons_rank {beat_ready} 400 467 800
+  gal_cons_rank {beat_valid} gal_cons_sched {info_valid} 400 467 800
+  gal_cons_rank {beat_frozen} gal_cons_sched {info_word} 600 467 600
 }
 
 proc port_bits { name } {
@@ -89,6 +112,36 @@ foreach { driver receiver names share } $port_shares {
     }
   }
 }
+
+# own-cell shares, gathered per port first so that two rows cannot give one port two budgets
+array unset own_share
+foreach { driver outputs receiver inputs driving own receiving } $own_cell_shares {
+  if { $driving + $own + $receiving != $clk_period } {
+    error "the shares of $driver to $receiver in syn/constraint.sdc do not add up to the period"
+  }
+  foreach unit [list $driver $receiver] side {output input} names [list $outputs $inputs] \
+    share [list $driving $receiving] {
+    if { $design ne $unit } {
+      continue
+    }
+    foreach name $names {
+      if { [info exists own_share($side,$name)] && $own_share($side,$name) != $share } {
+        error "$design has two shares of $name in syn/constraint.sdc"
+      }
+      set own_share($side,$name) $share
+    }
+  }
+}
+foreach key [lsort [array names own_share]] {
+  lassign [split $key ,] side name
+  set delay [expr { $clk_period - $own_share($key) }]
+  if { $side eq "input" } {
+    set_input_delay -max $delay -clock clk -reference_pin $clock_reference [share_bits $name]
+  } else {
+    set_output_delay -max $delay -clock clk -reference_pin $clock_reference [share_bits $name]
+  }
+}
+
 set buffer_bits [verdict_buffer_bits]
 if { $design in {gal_crc gal_srch} && ![llength $buffer_bits] } {
   error "$design has no buffer field in crc_srch_verdict for its share in syn/constraint.sdc"

@@ -266,7 +266,11 @@ gate-reset` passes on the final netlist of every routed unit and part. The
 Layout chapter gives the builds, the tests that each build passes and every
 run in detail.
 
-The rows marked split were laid out with the SDC above. The others were
+The rows marked split were laid out with the SDC above before it gave the
+own cells of gal_cons and gal_enc a share of the connections that pass
+through them (Layout chapter). Those of the five parts marked current were
+then timed again against the current SDC by `make pnr-corners`, and the own
+cells' shares do not touch a port of gal_tree or gal_node. The others were
 laid out with an earlier SDC, which gave every data port 500 ps in and out
 alike and left the release of the reset untimed, so those units are not
 signed off against the current SDC (see the known issues). Of these, gal_srch
@@ -281,17 +285,17 @@ release 1.0 RTL, which neither changed.
 | gal_rrec | `list1-n64` (N up to 64, f/g width 16), two list engines | 127,666 | +317 / +746 ps | +64 / +40 ps | not timed | 0 | 0 | 21,963 | 6,835 um2 | earlier | `pnr UNIT=gal_rrec` |
 | gal_cons | laid out as its three largest parts below, each at `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits). Its own cells (build queue, pair split, banked schedule memories, about 26,500 at `enc-n128`) and gal_cons_params are not laid out | 137,839 |  |  |  |  |  |  |  |  | `synth SYNTH_TOP=gal_cons` |
 | gal_cons_rank | `enc-n128` | 55,227 | +368 / +842 ps | +59 / +38 ps | not timed | 0 | 0 | 29,301 | 9,675 um2 | earlier | `pnr UNIT=gal_cons_rank` |
-| gal_cons_pi | `enc-n128`, core utilization 16% for its 5,262 ports | 64,441 | +211 / +422 ps | +40 / +8 ps | +1010 / +1094 ps, +40 / +43 ps | 0 | 0 | 23,612 | 16,873 um2 | split | `pnr UNIT=gal_cons_pi` |
-| gal_cons_sched | `enc-n128` | 10,066 | +357 / +490 ps | +36 / +20 ps | +1006 / +1101 ps, +36 / +40 ps | 0 | 0 | 5,091 | 1,522 um2 | split | `pnr UNIT=gal_cons_sched` |
+| gal_cons_pi | `enc-n128`, core utilization 16% for its 5,262 ports | 64,441 | +111 / +322 ps | +40 / +8 ps | +1010 / +1094 ps, +40 / +43 ps | 0 | 0 | 23,612 | 16,873 um2 | current | `pnr UNIT=gal_cons_pi`, `pnr-corners UNIT=gal_cons_pi` |
+| gal_cons_sched | `enc-n128` | 10,066 | +157 / +290 ps | +36 / +20 ps | +1006 / +1101 ps, +36 / +40 ps | 0 | 0 | 5,091 | 1,522 um2 | current | `pnr UNIT=gal_cons_sched`, `pnr-corners UNIT=gal_cons_sched` |
 | gal_tree | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 790,004 | +51 / +311 ps | +40 / +18 ps | +969 / +1072 ps, +40 / +40 ps | 0 | 0 | 20,085 | 5,525 um2 | split | `pnr UNIT=gal_tree` |
 | gal_node | `list1-n128` | 588,137 | +106 / +461 ps | +47 / +19 ps | +862 / +1029 ps, +47 / +40 ps | 0 | 0 | 31,801 | 8,956 um2 | split | `pnr UNIT=gal_node` |
 | gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | +151 / +708 ps | +62 / +32 ps | not timed | 0 | 0 | 34,846 | 9,516 um2 | earlier | `pnr UNIT=gal_crc` |
 | gal_sort | full size | 37,080 | +89 / +630 ps | +83 / +38 ps | not timed | 0 | 0 | 35,969 | 9,141 um2 | earlier | `pnr UNIT=gal_sort` |
 | gal_srch | full size, two list engines | 47,305 | +85 / +645 ps | +43 / +29 ps | not timed | 0 | 0 | 47,424 | 14,255 um2 | earlier | `pnr UNIT=gal_srch` |
 | gal_enc | laid out as its four parts below, each at full size. Its own 3,652 cells (front end, job and event queues) are not laid out | 97,154 |  |  |  |  |  |  |  |  | `synth SYNTH_TOP=gal_enc` |
-| gal_enc_load | full size | 23,195 | +34 / +262 ps | +40 / +23 ps | +906 / +1018 ps, +40 / +48 ps | 0 | 0 | 22,084 | 6,448 um2 | split | `pnr UNIT=gal_enc_load` |
-| gal_enc_asm | full size | 20,025 | +132 / +312 ps | +28 / +14 ps | +750 / +978 ps, +28 / +35 ps | 0 | 0 | 19,282 | 5,533 um2 | split | `pnr UNIT=gal_enc_asm` |
-| gal_enc_xform | full size | 12,323 | +97 / +514 ps | +22 / +15 ps | +1162 / +1161 ps, +22 / +34 ps | 0 | 0 | 15,899 | 3,796 um2 | split | `pnr UNIT=gal_enc_xform` |
+| gal_enc_load | full size | 23,195 | +34 / +262 ps | +40 / +23 ps | +906 / +1018 ps, +40 / +48 ps | 0 | 0 | 22,084 | 6,448 um2 | current | `pnr UNIT=gal_enc_load`, `pnr-corners UNIT=gal_enc_load` |
+| gal_enc_asm | full size | 20,025 | +132 / +312 ps | +28 / +14 ps | +750 / +978 ps, +28 / +35 ps | 0 | 0 | 19,282 | 5,533 um2 | current | `pnr UNIT=gal_enc_asm`, `pnr-corners UNIT=gal_enc_asm` |
+| gal_enc_xform | full size | 12,323 | +97 / +514 ps | +22 / +15 ps | +1162 / +1161 ps, +22 / +34 ps | 0 | 0 | 15,899 | 3,796 um2 | current | `pnr UNIT=gal_enc_xform`, `pnr-corners UNIT=gal_enc_xform` |
 | gal_enc_out | full size | 37,352 | +242 / +733 ps | +48 / +38 ps | not timed | 0 | 0 | 37,696 | 9,364 um2 | earlier | `pnr UNIT=gal_enc_out` |
 
 ## Known issues
@@ -457,12 +461,17 @@ and `dv/formal/known_failures.txt`.
   built from flip-flops) and gal_cons_params are not laid out, and its parts
   are each timed against the port delays, so no path between two parts is
   timed after layout. Where such a path passes through gal_cons's own cells
-  (the start of a build from gal_cons_rank's `idle` and gal_cons_pi's
-  `busy`, and gal_cons_sched's `info_ready` to gal_cons_rank), the two port
-  budgets take the whole cycle and leave none for those cells. The parts'
-  `rst_n` also passes through gal_cons's own reset buffers, which the reset
-  budget of the parts and the reset check of `make synth-top` (which ends at
-  gal_cons's `rst_n`) leave out. At the build `top-small` gal_cons has
+  with no register on the way (the start of a build from gal_cons_rank's
+  `idle` and gal_cons_pi's `busy`, and the beat handshake between
+  gal_cons_rank and gal_cons_sched), the port budgets leave those cells 367
+  to 667 ps (Layout chapter). That share is not timed after layout, because
+  the own cells are not laid out, and gal_cons_rank, which holds most of the
+  ports of these connections, has not been laid out with their budgets.
+  gal_cons has no reset buffer of its own,
+  so its `rst_n` runs straight to the parts' `rst_n`, but what the wire and
+  buffers across its own cells will add after placement has no share of the
+  reset budget, and the reset check of `make synth-top` ends at gal_cons's
+  `rst_n`. At the build `top-small` gal_cons has
   -23 ps before placement, where the row select of the walk table drives 151
   loads from one unbuffered inverter. That build is not laid out, and
   gal_cons_rank routed at `enc-n128` has +368 ps at WC. At full size it has
@@ -476,8 +485,11 @@ and `dv/formal/known_failures.txt`.
   layout (it has +690 ps or more in gal_enc's synthesis). gal_enc_asm's
   `idle` to its own start, and gal_host's `host_enc_abort` to the starts of
   gal_enc_load and gal_enc_asm, pass through gal_enc's own cells, for which
-  the port budgets leave nothing, and the parts' `rst_n` passes through
-  gal_enc's own reset buffers, which no reset budget or check covers.
+  the port budgets leave 467 and 567 ps, not timed after layout. gal_host
+  has not been laid out with the output delay of 1,267 ps that this leaves
+  on `host_enc_abort`. gal_enc has no reset buffer of its own either, and
+  the wire across its own cells to the parts' `rst_n` has no share of the
+  reset budget.
 - Proofs: the gal_sort slot and selection checks are proved only on small
   instances of its core (L = 2 with 8 candidates, L = 4 with 16 candidates
   and 4-bit metrics), at L = 4 through lemma tasks that gal_sort_chk does not
