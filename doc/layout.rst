@@ -31,7 +31,7 @@ delay of the driving side and the maximum input delay of the receiving part
 add up to more than the period, and the excess is the share of the own cells
 between them. The shares were chosen from the port timing of the parts'
 synthesized netlists and of the parts already laid out, so that these still
-meet them (section Runs with the own-cell shares). A port that is on
+meet them (section Runs). A port that is on
 more than one of these connections has one budget, and the SDC stops if two
 rows give it different ones or if the shares of a row do not add up to the
 period. The connections are timed whole only before placement, in ``make
@@ -142,6 +142,13 @@ because the whole design is not laid out. The only timing exception is a
 false path from gal_top's rst_n port, which meets only the clear pins of
 gal_rst_sync.
 
+The trees before a70f4f7 had an earlier SDC, which gave every data port a
+maximum delay of 500 ps and a minimum delay of 50 ps on inputs and outputs
+alike and made ``rst_n`` a false path. Its budgets do not add up across a
+port and leave the release of the reset untimed, so it signs off no layout.
+The figures of this chapter that were timed with it say so, and they are kept
+only where they explain the design or a setting.
+
 Targets
 -------
 
@@ -186,6 +193,12 @@ stages 1 to 5 newer than it, which a run started again after the last finished
 one leaves. The worst setup slack is taken over every maximum check, recovery
 included, and the worst hold slack over every minimum check, removal included,
 so a hold figure equal to the removal figure is that of a reset pin.
+
+``make pnr-corners UNIT=gal_cons_sched``, run on the finished layout of
+gal_cons_sched with the split budgets before the own-cell shares, gave
+exactly the figures of that layout's own corner step. Timing against the
+tree's SDC therefore refers the port delays to the same register clock pin as
+the flow's copy does.
 
 Unit settings
 -------------
@@ -382,10 +395,11 @@ in all. At ``list1-n128``, which ``make test-builds`` does not run for
 gal_crc, ``make test-crc LAYOUT_BUILD=list1-n128`` passes 22 runs and prints
 SKIP for abandon on both seeds.
 
-Each unit was synthesized at its build by ``make synth SYNTH_TOP=<module>
-LAYOUT_BUILD=<build>`` with ``NUM_CORES=2``, one run at a time. Cells and
-area are those of the synthesis report (``synth_stat.txt``), and the slack is
-the worst setup slack at the slow corner before placement (``timing.txt``).
+Each unit was synthesized at the build it had then by ``make synth
+SYNTH_TOP=<module> LAYOUT_BUILD=<build>`` with ``NUM_CORES=2``, one run at a
+time, on the RTL named in the table and with the earlier SDC. Cells and area
+are those of the synthesis report (``synth_stat.txt``), and the slack is the
+worst setup slack at the slow corner before placement (``timing.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -461,8 +475,9 @@ not by a base size, and an encoder N of 64 does not elaborate (see above).
 gal_enc is therefore laid out as its parts (section Parts of gal_enc).
 
 ``make synth SYNTH_TOP=<module> LAYOUT_BUILD=<build>`` gave these figures at
-builds that are not the unit's own. ``enc-n256`` (encoder and decoder N of
-256) is defined in ``syn/builds.mk`` but is not in ``LAYOUT_BUILDS``.
+builds that are not the unit's own, also with the earlier SDC. ``enc-n256``
+(encoder and decoder N of 256) is defined in ``syn/builds.mk`` but is not in
+``LAYOUT_BUILDS``.
 
 .. list-table::
    :header-rows: 1
@@ -516,6 +531,76 @@ nodes. The node classes set these (16 codewords over 8 lanes), not a base
 size, so gal_node is laid out with one path, where they come to 16,167, 8,929
 and 3,088 cells (``list1-n128``, RTL of 9b78466, above).
 
+Two list engines
+----------------
+
+The second list engine changed gal_srch, gal_rrec and gal_cons. At two list
+engines gal_rrec has four root buffers and 127,666 cells at full size. At
+``n128``, its build at one list engine, ``make synth SYNTH_TOP=gal_rrec
+LAYOUT_BUILD=n128`` gave 40,369 cells on an earlier two-engine tree with the
+earlier SDC, so gal_rrec is laid out at ``list1-n64``. gal_srch does not
+shrink at any build, as its widths follow the DCI payload, and it is laid out
+at full size. gal_cons is laid out as its parts (section Parts of gal_cons).
+
+Parts of gal_cons
+-----------------
+
+gal_cons with its overlapped schedule build is past 40,000 cells at every
+build. At ``enc-n128`` it synthesizes to 87,445 cells, against 45,561 for
+the release 1.1 RTL, because the 64 walk lanes of gal_cons_rank and the
+working interleaver table of gal_cons_pi do not shrink with N, and its banked
+schedule memory falls under the macro limit there and is built from
+flip-flops. It is therefore laid out as its three largest parts, each at
+``enc-n128`` and each as a layout unit of its own from ``syn/config.mk`` and
+``syn/constraint.sdc``, as gal_enc's parts are. Each part is the top module,
+so its ports take the delays of a unit's ports. ``make pnr``, ``make
+pnr-route``, ``make pnr-report`` and ``make gate-reset`` take a part as
+``UNIT``. The cells of gal_cons itself (the build queue, the pair split, the
+banked schedule memories with their read multiplexers, about 26,500 cells at
+``enc-n128``) and gal_cons_params (about 1,100 cells) belong to no part and
+are not laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Function
+     - Cells at ``enc-n128``
+     - Cells at full size
+     - Make target
+   * - gal_cons_rank
+     - the walk of the per-N reliability table 64 entries a cycle, and the
+       pass of 64 positions a cycle into frozen and parity-check masks
+     - 32,048
+     - 55,227
+     - ``pnr UNIT=gal_cons_rank``
+   * - gal_cons_pi
+     - the interleaver tables of the four pairs and the working table, 16
+       entries a cycle
+     - 22,868
+     - 64,441
+     - ``pnr UNIT=gal_cons_pi``
+   * - gal_cons_sched
+     - node classification of one mask beat a cycle and up to four schedule
+       records a cycle
+     - 4,932
+     - 10,066
+     - ``pnr UNIT=gal_cons_sched``
+
+The cells at ``enc-n128`` are those of each part's synthesis in its layout
+run with the earlier SDC, on the RTL of d510be2 for gal_cons_rank and of
+18578d2 for the other two. Those at full size come from ``make synth
+SYNTH_TOP=gal_cons`` (Synthesis chapter). gal_cons_pi drives the four pairs'
+tables out on 5,262 ports, which need about 505 um of die perimeter, so it is
+laid out at ``CORE_UTILIZATION`` 16. The other two parts take the shared
+settings.
+
+The pipeline registers of gal_cons_rank's beat number and last flag
+(``beat_index``, ``beat_last``) are reset with the valid flags, because they
+are control outputs of a part and must be known after reset, although
+gal_cons_sched uses them only with ``beat_valid``. Section Runs gives the
+result of ``make gate-reset UNIT=<part>`` on the final netlist of each part.
+
 Parts of gal_enc
 ----------------
 
@@ -568,42 +653,32 @@ read index (``rd_seg``, ``rd_index``) in the same cycle, so one path runs from
 a register of gal_enc_asm through gal_enc_load and back into gal_enc_asm. Each
 layout times its own share of that path against the port delays of the table
 at the top of this chapter. That share is the worst setup path of
-gal_enc_load's layout, with +34 ps at WC. No run times the whole path after
-layout, because the parts are not linked. With the earlier SDC, which gave
-every data port 500 ps in and out and so left 667 ps between the ports,
-``make synth SYNTH_TOP=gal_enc_load`` gave +328 ps on it, gal_enc_load's
-worst slack, and ``make synth SYNTH_TOP=gal_enc`` no path into gal_enc_asm's
-registers under +690 ps, both on the RTL of 32d9fc2 (Synthesis chapter,
-section Parts of gal_enc). ``make synth`` now applies the split budgets, so
-no target of this tree gives these two figures.
+gal_enc_load's layout (section Runs). No run times the whole path after
+layout, because the parts are not linked. With the earlier SDC, which left
+667 ps between the ports, ``make synth SYNTH_TOP=gal_enc_load`` gave +328 ps
+on it, gal_enc_load's worst slack, and ``make synth SYNTH_TOP=gal_enc`` no
+path into gal_enc_asm's registers under +690 ps, both on the RTL of 32d9fc2
+(Synthesis chapter, section Parts of gal_enc). ``make synth`` now applies the
+split budgets, so no target of this tree gives these two figures.
 
 gal_enc_xform drives both codeword buffers (2,048 bits) to its ports and
 gal_enc_out reads them, so each of the two has more than 2,100 ports. At the
 shared 45% utilization the core of gal_enc_xform is about 62 um on a side,
 about 250 um of edge, and gal_sort's 582 ports took about 60 um of edge. The
-ports of gal_enc_xform may then fill most of its edge. It routed at the
-shared settings with 3,028 violations after the first detailed-routing pass,
-fewer than any unit, so no setting was made for it.
+ports of gal_enc_xform may then fill most of its edge. It routes at the
+shared settings. In its layout with the earlier SDC (``make pnr
+UNIT=gal_enc_xform`` on the RTL of 32d9fc2) the first detailed-routing pass
+left 3,028 violations, fewer than that of any other unit then, so no setting
+was made for it.
 
 The register of gal_enc_asm's one-bit output ``chunk_buffer`` is reset with
 the valid flag, because the output selects a codeword buffer and ``make
 gate-reset`` requires it to be known after reset, although gal_enc_xform
-uses it only with ``chunk_valid``. ``make gate-reset UNIT=<part>`` passes on
-the routed netlists of every part.
+uses it only with ``chunk_valid``. Section Runs gives the result of ``make
+gate-reset UNIT=<part>`` on the final netlist of each part.
 
-Runs with the split budgets
----------------------------
-
-Each run below was made with ``make pnr UNIT=<module>`` and four threads
-(``NUM_CORES=4``) on a clone of the tree at a70f4f7, with the split budgets
-described at the top of this chapter but without the own-cell shares. Two
-layouts ran side by side on the eight cores, with testbench builds,
-simulations and syntheses of other work beside them. The RTL of these units is
-that of their earlier runs below, but for comments and for gal_tree's buffer
-index widths, which are now taken from gal_pkg at the same values. Recovery
-and removal are those of the reset pins, timed from the input delay of
-``rst_n``. ``make gate-reset UNIT=<module>`` passes on the final netlist of
-each.
+Runs
+----
 
 .. list-table::
    :header-rows: 1
@@ -621,6 +696,91 @@ each.
      - Utilization
      - Time
      - Memory
+     - Make target
+   * - gal_host
+     - full size
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - ``pnr UNIT=gal_host``
+   * - gal_dma
+     - full size
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - ``pnr UNIT=gal_dma``
+   * - gal_rrec
+     - ``list1-n64``
+     - +228 / +484 ps
+     - +32 / +14 ps
+     - +984 / +1088 ps
+     - +32 / +39 ps
+     - 0
+     - 0
+     - 22,232
+     - 6,658 um^2
+     - 47.0%
+     - 42 min
+     - 7.6 GB
+     - ``pnr UNIT=gal_rrec``
+   * - gal_cons_rank
+     - ``enc-n128``
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - ``pnr UNIT=gal_cons_rank``
+   * - gal_cons_pi
+     - ``enc-n128``
+     - +111 / +322 ps
+     - +40 / +8 ps
+     - +1010 / +1094 ps
+     - +40 / +43 ps
+     - 0
+     - 0
+     - 23,612
+     - 16,873 um^2
+     - 16.6%
+     - 52 min
+     - 11.0 GB
+     - ``pnr UNIT=gal_cons_pi``, ``pnr-corners UNIT=gal_cons_pi``
+   * - gal_cons_sched
+     - ``enc-n128``
+     - +157 / +290 ps
+     - +36 / +20 ps
+     - +1006 / +1101 ps
+     - +36 / +40 ps
+     - 0
+     - 0
+     - 5,091
+     - 1,522 um^2
+     - 47.8%
+     - 9 min
+     - 2.9 GB
+     - ``pnr UNIT=gal_cons_sched``, ``pnr-corners UNIT=gal_cons_sched``
    * - gal_tree
      - ``list1-n128``
      - +51 / +311 ps
@@ -634,6 +794,7 @@ each.
      - 45.8%
      - 44 min
      - 6.8 GB
+     - ``pnr UNIT=gal_tree``
    * - gal_node
      - ``list1-n128``
      - +106 / +461 ps
@@ -647,32 +808,49 @@ each.
      - 45.1%
      - 55 min
      - 9.9 GB
-   * - gal_cons_pi
-     - ``enc-n128``
-     - +211 / +422 ps
-     - +40 / +8 ps
-     - +1010 / +1094 ps
-     - +40 / +43 ps
-     - 0
-     - 0
-     - 23,612
-     - 16,873 um^2
-     - 16.6%
-     - 52 min
-     - 11.0 GB
-   * - gal_cons_sched
-     - ``enc-n128``
-     - +357 / +490 ps
-     - +36 / +20 ps
-     - +1006 / +1101 ps
-     - +36 / +40 ps
-     - 0
-     - 0
-     - 5,091
-     - 1,522 um^2
-     - 47.8%
-     - 9 min
-     - 2.9 GB
+     - ``pnr UNIT=gal_node``
+   * - gal_crc
+     - ``list1-n64``
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - ``pnr UNIT=gal_crc``
+   * - gal_sort
+     - full size
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - ``pnr UNIT=gal_sort``
+   * - gal_srch
+     - full size
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - ``pnr UNIT=gal_srch``
    * - gal_enc_load
      - full size
      - +34 / +262 ps
@@ -686,6 +864,7 @@ each.
      - 45.6%
      - 42 min
      - 7.3 GB
+     - ``pnr UNIT=gal_enc_load``, ``pnr-corners UNIT=gal_enc_load``
    * - gal_enc_asm
      - full size
      - +132 / +312 ps
@@ -699,6 +878,7 @@ each.
      - 46.0%
      - 33 min
      - 6.5 GB
+     - ``pnr UNIT=gal_enc_asm``, ``pnr-corners UNIT=gal_enc_asm``
    * - gal_enc_xform
      - full size
      - +97 / +514 ps
@@ -712,597 +892,65 @@ each.
      - 54.3%
      - 30 min
      - 5.2 GB
-
-gal_host, gal_dma, gal_rrec, gal_crc, gal_sort, gal_srch, gal_enc_out and
-gal_cons_rank have not been laid out with this SDC. The run of gal_cons_rank
-was stopped in its first pass of detailed routing, so that the CI run could
-have the machine. Their rows below were made with an earlier SDC, which gave
-every data port a maximum delay of 500 ps and a minimum delay of 50 ps on
-inputs and outputs alike and made ``rst_n`` a false path. Those budgets do not
-add up across a port and leave the release of the reset untimed, so these
-units are not signed off against the current SDC until they are laid out
-again. Every other row of this chapter was also made with the earlier SDC.
-
-Runs with the own-cell shares
------------------------------
-
-The five parts of gal_cons and gal_enc above were timed again against the SDC
-with the own-cell shares by ``make pnr-corners UNIT=<part>``, each from a copy
-of its finished run (the final database and parasitics, the router's DRC
-report and the stage logs), without laying it out again. The shares move only
-maximum delays, so hold, recovery and removal are those of the runs above.
-gal_cons_sched's worst setup path is now the one to its ``info_ready`` output,
-which gives 200 ps of its side to the own cells, and gal_cons_pi's the one to
-its ``busy`` output, which gives 100 ps. The worst setup paths of
-gal_enc_load, gal_enc_asm and gal_enc_xform do not touch a port of an own-cell
-connection, so their figures are unchanged. gal_enc_xform has no port on an
-own-cell connection and was timed again only to confirm that its figures hold.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Setup slack WC / BC, split budgets
-     - Setup slack WC / BC, own-cell shares
-     - Hold slack WC / BC
-     - Recovery slack WC / BC
-     - Removal slack WC / BC
-     - Make target
-   * - gal_cons_pi
-     - +211 / +422 ps
-     - +111 / +322 ps
-     - +40 / +8 ps
-     - +1010 / +1094 ps
-     - +40 / +43 ps
-     - ``pnr-corners UNIT=gal_cons_pi``
-   * - gal_cons_sched
-     - +357 / +490 ps
-     - +157 / +290 ps
-     - +36 / +20 ps
-     - +1006 / +1101 ps
-     - +36 / +40 ps
-     - ``pnr-corners UNIT=gal_cons_sched``
-   * - gal_enc_load
-     - +34 / +262 ps
-     - +34 / +262 ps
-     - +40 / +23 ps
-     - +906 / +1018 ps
-     - +40 / +48 ps
-     - ``pnr-corners UNIT=gal_enc_load``
-   * - gal_enc_asm
-     - +132 / +312 ps
-     - +132 / +312 ps
-     - +28 / +14 ps
-     - +750 / +978 ps
-     - +28 / +35 ps
-     - ``pnr-corners UNIT=gal_enc_asm``
-   * - gal_enc_xform
-     - +97 / +514 ps
-     - +97 / +514 ps
-     - +22 / +15 ps
-     - +1162 / +1161 ps
-     - +22 / +34 ps
-     - ``pnr-corners UNIT=gal_enc_xform``
-
-With the SDC as it was before the own-cell shares, ``make pnr-corners``
-gave gal_cons_sched the figures of its run exactly, so timing against the
-tree's SDC refers the port delays to the same register clock pin as the
-flow's copy does. gal_cons_rank and gal_host have not been laid out with
-the own-cell shares. gal_cons_rank carries the most of them,
-on ``idle``, ``start_valid``, its start fields, ``beat_ready``,
-``beat_valid`` and ``beat_frozen``, and gal_host only on
-``host_enc_abort``.
-
-Runs
-----
-
-Each run below was made with ``make pnr UNIT=<module>`` and three to six
-threads (``NUM_CORES``) on a clone of the tree named in the table. gal_sort
-and gal_srch were each the only layout on the eight cores of the machine, and
-every other unit had one or two other layouts beside it. The figures are those of ``syn/pnr_report.py``. Time is
-the sum of the stage logs' elapsed times, and memory is the largest peak of
-any stage, which is always detailed routing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Setup slack WC / BC
-     - Hold slack WC / BC
-     - DRC
-     - Unrouted nets
-     - Cells
-     - Core
-     - Utilization
-     - Time
-     - Memory
-     - RTL
-   * - gal_dma
-     - full size
-     - +109 / +761 ps
-     - +49 / +12 ps
-     - 0
-     - 0
-     - 28,093 and 2 macros
-     - 9,307 um^2
-     - 47.1%
-     - 62 min
-     - 8.8 GB
-     - 137946c
-   * - gal_rrec
-     - ``n128``
-     - +232 / +686 ps
-     - +62 / +40 ps
-     - 0
-     - 0
-     - 22,717
-     - 6,830 um^2
-     - 46.3%
-     - 62 min
-     - 7.9 GB
-     - 137946c
-   * - gal_host
-     - full size
-     - +260 / +796 ps
-     - +38 / +36 ps
-     - 0
-     - 0
-     - 35,955
-     - 11,623 um^2
-     - 47.3%
-     - 80 min
-     - 11.8 GB
-     - fe3cabb
-   * - gal_cons
-     - ``enc-n128``
-     - +597 / +857 ps
-     - +55 / +20 ps
-     - 0
-     - 0
-     - 33,906 and 1 macro
-     - 11,037 um^2
-     - 45.5%
-     - 54 min
-     - 10.5 GB
-     - fe3cabb
-   * - gal_tree
-     - ``list1-n128``
-     - +21 / +577 ps
-     - +68 / +38 ps
-     - 0
-     - 0
-     - 19,986
-     - 5,525 um^2
-     - 45.7%
-     - 37 min
-     - 6.8 GB
-     - b694603
-   * - gal_node
-     - ``list1-n128``
-     - +82 / +700 ps
-     - +56 / +42 ps
-     - 0
-     - 0
-     - 31,689
-     - 8,956 um^2
-     - 45.0%
-     - 50 min
-     - 9.9 GB
-     - b694603
-   * - gal_crc
-     - ``list1-n64``
-     - +151 / +708 ps
-     - +62 / +32 ps
-     - 0
-     - 0
-     - 34,846
-     - 9,516 um^2
-     - 46.2%
-     - 58 min
-     - 10.3 GB
-     - b694603
-   * - gal_enc_xform
-     - full size
-     - +129 / +649 ps
-     - +69 / +52 ps
-     - 0
-     - 0
-     - 13,878
-     - 3,796 um^2
-     - 50.4%
-     - 23 min
-     - 4.7 GB
-     - 32d9fc2
-   * - gal_enc_asm
-     - full size
-     - +275 / +818 ps
-     - +69 / +40 ps
-     - 0
-     - 0
-     - 19,253
-     - 5,533 um^2
-     - 46.0%
-     - 32 min
-     - 6.2 GB
-     - 5e1e110
-   * - gal_enc_load
-     - full size
-     - +102 / +359 ps
-     - +52 / +30 ps
-     - 0
-     - 0
-     - 22,029
-     - 6,448 um^2
-     - 45.5%
-     - 37 min
-     - 7.0 GB
-     - 32d9fc2
+     - ``pnr UNIT=gal_enc_xform``, ``pnr-corners UNIT=gal_enc_xform``
    * - gal_enc_out
      - full size
-     - +242 / +733 ps
-     - +48 / +38 ps
-     - 0
-     - 0
-     - 37,696
-     - 9,364 um^2
-     - 46.5%
-     - 51 min
-     - 10.7 GB
-     - 32d9fc2
-   * - gal_sort
-     - full size
-     - +89 / +630 ps
-     - +83 / +38 ps
-     - 0
-     - 0
-     - 35,969
-     - 9,141 um^2
-     - 50.6%
-     - 55 min
-     - 12.3 GB
-     - 32d9fc2
-   * - gal_srch
-     - full size
-     - +89 / +670 ps
-     - +44 / +26 ps
-     - 0
-     - 0
-     - 30,497
-     - 9,564 um^2
-     - 47.6%
-     - 56 min
-     - 10.4 GB
-     - c723abd
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - PENDING
+     - ``pnr UNIT=gal_enc_out``
 
-The detailed router needed three to seven passes after the first. The counts of
-violations after each pass were:
+Each layout is made by ``make pnr UNIT=<module> NUM_CORES=4`` on a clone of
+the tree, two layouts at a time on the eight cores of the machine. gal_tree,
+gal_node, gal_cons_pi, gal_cons_sched, gal_enc_load, gal_enc_asm and
+gal_enc_xform were laid out from the tree of a70f4f7, with testbench builds,
+simulations and syntheses of other work beside them. Their RTL is that of
+e0dc2a1, because only the channel deinterleaver, which no unit instantiates,
+has changed since. gal_rrec was laid out from the tree of e0dc2a1. The tree
+of the layouts of gal_host, gal_dma, gal_cons_rank, gal_crc, gal_sort,
+gal_srch and gal_enc_out is PENDING.
 
-.. list-table::
-   :header-rows: 1
+The figures are those of the corner step. For gal_rrec it ran within ``make
+pnr``, against the SDC at the top of this chapter. For gal_cons_pi,
+gal_cons_sched, gal_enc_load, gal_enc_asm and gal_enc_xform it ran again
+against the same SDC, by ``make pnr-corners UNIT=<part>`` on a copy of each
+finished layout (the final database and parasitics, the router's DRC report
+and the stage logs), and their time and memory are those of the layout
+itself. The worst setup path of gal_cons_pi is the one to its ``busy``
+output, and that of gal_cons_sched the one to its ``info_ready`` output,
+whose own-cell shares take 100 ps and 200 ps of the driving side. The worst
+setup paths of the parts of gal_enc touch no port of an own-cell connection.
+gal_tree and gal_node have not been timed again. Their figures are those of
+the corner step of their own layouts, against the SDC of a70f4f7, which
+lacks only the own-cell shares, and no own-cell share touches a port of
+either. The timing of every row again
+by ``make pnr-corners UNIT=<module>`` against the final tree is PENDING.
 
-   * - Unit
-     - Violations after each pass
-     - Detailed routing
-   * - gal_dma
-     - 7,048, 757, 460, 5, 0
-     - 43 min
-   * - gal_rrec
-     - 7,604, 1,029, 867, 27, 0
-     - 45 min
-   * - gal_host
-     - 10,838, 1,832, 1,274, 59, 1, 1, 0
-     - 54 min with the pause
-   * - gal_cons
-     - 7,497, 555, 330, 10, 0
-     - 35 min
-   * - gal_tree
-     - 7,383, 1,139, 1,013, 38, 0
-     - 24 min
-   * - gal_node
-     - 9,013, 1,556, 1,201, 33, 5, 5, 0
-     - 35 min
-   * - gal_crc
-     - 9,571, 1,368, 834, 21, 4, 4, 0
-     - 37 min
-   * - gal_sort
-     - 18,614, 5,107, 4,898, 294, 35, 4, 4, 0
-     - 35 min
-   * - gal_enc_xform
-     - 3,028, 293, 167, 2, 0
-     - 16 min
-   * - gal_enc_asm
-     - 5,723, 793, 496, 32, 5, 5, 0
-     - 24 min
-   * - gal_enc_out
-     - 11,845, 1,748, 1,303, 9, 0
-     - 34 min
-   * - gal_enc_load
-     - 6,286, 712, 481, 7, 1, 1, 0
-     - 28 min
-   * - gal_srch
-     - 7,211, 625, 266, 0
-     - 36 min
-
-The gal_host run was paused for 7 minutes in its second pass, when the two
-detailed routers beside each other held 22 GB, and its time includes the
-pause. gal_dma and gal_rrec were laid out again from the current tree after
-the earlier runs: gal_dma after its flags were gated with their valid (it had
-been routed before that change with +59 / +805 ps and +52 / +15 ps), and
-gal_rrec after a run that was stopped in its second pass on a machine shared
-with synthesis runs. gal_sort ran as the only layout on the machine, with
-six threads. Its first detailed routing was stopped by the system for lack
-of memory at 60% of the second pass (12,477 violations, 12.9 GB), when
-simulation builds beside it took the rest of the machine, and ``make
-pnr-route UNIT=gal_sort`` finished it from the kept global route. Its time
-is that of the finished stages. gal_srch ran with six threads and no other
-layout or CI run, while testbench builds and simulations of other work ran
-beside it (a load average of 11 to 19 on the eight cores). ``make gate-reset UNIT=<module>`` passes on
-the final netlists of gal_dma, gal_rrec, gal_host, gal_cons, gal_tree,
-gal_node, gal_crc, gal_sort, gal_srch and every part of gal_enc.
-
-Two list engines
-----------------
-
-The second list engine changed gal_srch, gal_rrec and gal_cons, and the
-rows above are runs of the one-engine release RTL. At two list engines
-gal_rrec has four root buffers and 127,666 cells at full size. It is now
-laid out at ``list1-n64``, where it synthesizes to 22,402 cells (+737 ps),
-because at ``n128`` it is 40,369. gal_cons keeps ``enc-n128``, where it
-synthesizes to 45,561 cells and two macros (+586 ps), past 40,000 cells,
-because no smaller build elaborates. Its four pairs' interleaver tables leave
-it on 6,246 ports, which need about 600 um of die edge, so it is laid out at
-``CORE_UTILIZATION`` 28. gal_srch does not shrink at any build, as its
-widths follow the DCI payload, and it is laid out at full size with 47,305
-cells.
-
-Each run below was made with ``make pnr UNIT=<module>`` on a clone of this
-tree, one layout at a time. gal_rrec and gal_cons ran with four threads,
-with testbench builds, simulations and syntheses of other work beside them.
-gal_srch ran with six threads and no other layout, synthesis or CI run on
-the machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Build
-     - Setup slack WC / BC
-     - Hold slack WC / BC
-     - DRC
-     - Unrouted nets
-     - Cells
-     - Core
-     - Utilization
-     - Time
-     - Memory
-     - RTL
-   * - gal_rrec
-     - ``list1-n64``
-     - +317 / +746 ps
-     - +64 / +40 ps
-     - 0
-     - 0
-     - 21,963
-     - 6,835 um^2
-     - 46.4%
-     - 66 min
-     - 7.7 GB
-     - 4a00c5d
-   * - gal_cons
-     - ``enc-n128``
-     - +426 / +764 ps
-     - +53 / +28 ps
-     - 0
-     - 0
-     - 45,416 and 2 macros
-     - 23,610 um^2
-     - 28.1%
-     - 63 min
-     - 17.0 GB
-     - 4a00c5d
-   * - gal_srch
-     - full size
-     - +85 / +645 ps
-     - +43 / +29 ps
-     - 0
-     - 0
-     - 47,424
-     - 14,255 um^2
-     - 47.6%
-     - 41 min
-     - 14.5 GB
-     - 4fcb1ba
-
-After the first pass of detailed routing, gal_rrec had 5,405 violations
-and needed four more passes (449, 234, 2 and 0), and gal_cons had 9,735 and
-needed four (897, 394, 11 and 0). gal_srch had 11,763 and needed five
-(1,536, 1,014, 22, 1 and 0), 28 minutes of detailed routing in all. gal_cons
-held 17.0 GB in detailed routing, so it ran after gal_rrec and not beside it.
-``make gate-reset UNIT=<module> LAYOUT_BUILD=<build>`` passes on the final
-netlists of all three (``make gate-reset UNIT=gal_srch`` at full size).
-
-The gal_cons row above is of the release 1.1 RTL, laid out whole at
-``CORE_UTILIZATION`` 28 for its 6,246 ports. The overlapped schedule build of
-this release is laid out as parts (section Parts of gal_cons).
-
-Parts of gal_cons
------------------
-
-gal_cons with its overlapped schedule build is past 40,000 cells at every
-build. At ``enc-n128`` it synthesizes to 87,445 cells, against 45,561 for
-the release 1.1 RTL, because the 64 walk lanes of gal_cons_rank and the
-working interleaver table of gal_cons_pi do not shrink with N, and its banked
-schedule memory falls under the macro limit there and is built from
-flip-flops. It is therefore laid out as its three largest parts, each at
-``enc-n128`` and each as a layout unit of its own from ``syn/config.mk`` and
-``syn/constraint.sdc``, as gal_enc's parts are. Each part is the top module,
-so its ports take the delays of a unit's ports. ``make pnr``, ``make
-pnr-route``, ``make pnr-report`` and ``make gate-reset`` take a part as
-``UNIT``. The cells of gal_cons itself (the build queue, the pair split, the
-banked schedule memories with their read multiplexers, about 26,500 cells at
-``enc-n128``) and gal_cons_params (about 1,100 cells) belong to no part and
-are not laid out.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Function
-     - Cells at ``enc-n128``
-     - Cells at full size
-     - Make target
-   * - gal_cons_rank
-     - the walk of the per-N reliability table 64 entries a cycle, and the
-       pass of 64 positions a cycle into frozen and parity-check masks
-     - 32,048
-     - 55,227
-     - ``pnr UNIT=gal_cons_rank``
-   * - gal_cons_pi
-     - the interleaver tables of the four pairs and the working table, 16
-       entries a cycle
-     - 22,868
-     - 64,441
-     - ``pnr UNIT=gal_cons_pi``
-   * - gal_cons_sched
-     - node classification of one mask beat a cycle and up to four schedule
-       records a cycle
-     - 4,932
-     - 10,066
-     - ``pnr UNIT=gal_cons_sched``
-
-The cells are those of each part's synthesis in its layout run, and those at
-full size come from ``make synth SYNTH_TOP=gal_cons`` (Synthesis chapter).
-gal_cons_pi drives the four pairs' tables out on 5,262 ports, which need
-about 505 um of die perimeter, so it is laid out at ``CORE_UTILIZATION`` 16.
-The other two parts take the shared settings.
-
-Each run below was made on a clone of this tree with four threads
-(gal_cons_sched with three). gal_cons_rank and gal_cons_pi first ran side by
-side with a testbench build beside them, which took the machine to 1 GB of
-free memory in detailed routing, so the detailed routing of gal_cons_pi was
-stopped and run again alone by ``make pnr-route UNIT=gal_cons_pi`` from its
-global route. Its time is the sum of the stage logs of the finished run.
-gal_cons_rank was laid out again after its beat number and last flag were
-given a reset (below), and its row is of that run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Setup slack WC / BC
-     - Hold slack WC / BC
-     - DRC
-     - Unrouted nets
-     - Cells
-     - Core
-     - Utilization
-     - Time
-     - Memory
-     - RTL
-   * - gal_cons_rank
-     - +368 / +842 ps
-     - +59 / +38 ps
-     - 0
-     - 0
-     - 29,301
-     - 9,675 um^2
-     - 45.1%
-     - 38 min
-     - 10.2 GB
-     - d510be2
-   * - gal_cons_pi
-     - +574 / +911 ps
-     - +82 / +35 ps
-     - 0
-     - 0
-     - 22,390
-     - 16,873 um^2
-     - 16.1%
-     - 35 min
-     - 10.5 GB
-     - 18578d2
-   * - gal_cons_sched
-     - +539 / +980 ps
-     - +61 / +39 ps
-     - 0
-     - 0
-     - 4,950
-     - 1,522 um^2
-     - 47.1%
-     - 10 min
-     - 3.8 GB
-     - 18578d2
-
-The pipeline registers of gal_cons_rank's beat number and last flag
-(``beat_index``, ``beat_last``) are reset with the valid flags, because they
-are control outputs of a part and must be known after reset, although
-gal_cons_sched uses them only with ``beat_valid``. ``make gate-reset
-UNIT=<part>`` passes on the final netlists of all three parts.
-
-Stopped runs
-------------
-
-Each run below was stopped in detailed routing to give memory to other runs
-on a machine shared with other layouts, syntheses or builds, so it has no
-row in the tables above. The gal_srch runs are of earlier trees. The figures are
-from the stage logs.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Stage reached
-     - Figures
-     - Make target
-   * - gal_srch
-     - detailed routing, second pass
-     - clock tree with no hold violation, setup slack +105 ps after global
-       routing, 6,565 violations after the first pass and 5,132 halfway
-       through the second, stopped at 8.9 GB. A run of ``pnr-route`` from its
-       global route was stopped at 70% of the first pass with 2,184
-       violations and 8.6 GB
-     - ``pnr UNIT=gal_srch``
-   * - gal_sort
-     - detailed routing, first pass
-     - at 30% utilization, before the port delays were referred to a
-       register clock pin. Setup slack +223 ps at WC after global routing,
-       no hold violation, no overflow. Stopped at 9.4 GB at 20% of the pass
-     - ``pnr UNIT=gal_sort``
-   * - gal_sort
-     - detailed routing, first pass
-     - at 50% utilization (4,522 um^2 of cells), with the RTL before its
-       logic moved into gal_sort_core. No setup or hold violation after the
-       clock tree, setup slack +114 ps at WC after global routing (346,789
-       um of wire). The first pass reached 50% with 3,477 violations and
-       8.3 GB after 40 minutes
-     - ``pnr UNIT=gal_sort``
-   * - gal_host
-     - detailed routing, second pass
-     - stopped at 20% of the pass with 10,883 violations and 11.5 GB
-     - ``pnr UNIT=gal_host``
-   * - gal_rrec
-     - detailed routing, second pass
-     - stopped at the start of the pass with 7,604 violations
-     - ``pnr UNIT=gal_rrec``
-
-gal_enc has not been laid out whole, because it has no layout build under
-40,000 cells (section Layout builds), and is laid out as its parts instead
-(section Parts of gal_enc).
+``make gate-reset UNIT=<module>`` passes on the final netlists of gal_rrec,
+gal_tree, gal_node, gal_cons_pi, gal_cons_sched, gal_enc_load, gal_enc_asm
+and gal_enc_xform. Its result on the final netlists of gal_host, gal_dma,
+gal_cons_rank, gal_crc, gal_sort, gal_srch and gal_enc_out is PENDING.
 
 gal_sort detailed routing
 -------------------------
 
 gal_sort compares every pair of its 32 candidate metrics in its first stage,
 straight from its input ports, so each of the 384 metric bits drives 31
-comparators spread over the compare matrix. The global route of its row in
-section Runs (``make pnr UNIT=gal_sort``) has 359,568 um of wire, about 2.2
-times the 162,118 um of the first gal_srch run of section Stopped runs
-(``make pnr UNIT=gal_srch`` on an earlier tree) on about the same cell area,
-and its first detailed-routing pass ended with 18,614 violations, the most of
-any unit. The count fell in every later pass, so the compare was kept as
-it is. The router's memory rose to 12.9 GB, which is
-why its runs beside other layouts were stopped (section Stopped runs).
+comparators spread over the compare matrix. In its layout with the earlier
+SDC (``make pnr UNIT=gal_sort`` on the RTL of 32d9fc2) the global route had
+359,568 um of wire, about 2.2 times the 162,118 um of a gal_srch layout of an
+earlier tree on about the same cell area, and the first detailed-routing pass
+left 18,614 violations, the most of any unit then. The count fell in every
+later pass, so the compare was kept as it is. The detailed router of that
+layout reached 12.9 GB.
 
 ``syn/config.mk`` places gal_sort at 50% utilization, against 45% for the
 other units. At 30% and a density of 0.50 the placer left a corner of about

@@ -9,7 +9,8 @@ the channel deinterleaver, were timed with an earlier SDC that gave every
 data port 500 ps of the cycle outside the unit, on inputs and on outputs
 alike. Of the later runs with the split budgets, this chapter gives only the
 whole-design figures at ``top-small`` (section Whole design at top-small).
-The layout runs of the Layout chapter say which SDC each was made with.
+The Layout chapter (section Runs) says which tree and SDC each layout was
+timed with.
 
 ``make synth-top`` signs off the whole design from these netlists. It runs
 ``make synth`` for every unit whose netlist is missing or older than its

@@ -1925,9 +1925,9 @@ gal_dma's ``m_axi_wlast`` is the ``last`` bit of the W channel's register
 slice, and each ``*_wr_rsp_err`` is the head of a client's response FIFO.
 Neither store is reset, so gal_dma_wr drives each of these outputs as the
 AND of its valid and the stored bit, which is 0 after reset while the data
-stores stay without reset. The gal_dma rows of the Layout chapter are of RTL
-with these ANDs, and that chapter gives the result of ``make gate-reset
-UNIT=gal_dma`` on their final netlists.
+stores stay without reset. The gal_dma row of the Layout chapter (section
+Runs) is of RTL with these ANDs, and that section gives the result of ``make
+gate-reset UNIT=gal_dma`` on its final netlist.
 
 Whole design
 ~~~~~~~~~~~~

@@ -11,11 +11,10 @@ Release 1.2. The shipped build decodes two hypotheses of a search at a time
 on two identical list engines, and the build `engine1` has one list engine,
 as release 1.0 has. gal_cons overlaps its schedule builds and answers a full
 build of any code of N = 512 within 33 cycles, so no list engine waits for a
-schedule behind a decode. Every unit is routed on ASAP7 with no DRC
-violation and no negative slack at either corner, gal_enc as its four parts
-and gal_cons as its three largest parts, without their own cells, but eight
-of these layouts predate the port budgets and reset checks of the current
-SDC and are not signed off against it (see the known issues). The whole
+schedule behind a decode. Every unit is laid out on ASAP7, gal_enc as its
+four parts and gal_cons as its three largest parts, without their own cells,
+and PENDING of the fifteen layouts meet the current SDC with no DRC violation
+and no negative slack at either corner. The whole
 design passes a gate-level reset check and a top-level test on its netlist
 at the build `top-small` with two list engines. The front-end budget misses
 its target on one hypothesis at level 4 in both builds and one at level 16
@@ -224,7 +223,7 @@ mutant rows that wait for it set the wall time. The Verification chapter
 | reads in flight on one large gather | 8 | 8 at memory latency 0, 40 and 100 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
 | line and branch coverage per unit | at least 90% | lines 97.0% (gal_cons, where the functions that build the reliability tables run only at elaboration) to 100%, branch arms 95.5% (gal_tree) to 100% in every unit, every cover point hit | `coverage` |
 | a top-level test on the synthesized netlist | passes | `gate_smoke` (three DECODE and three ENCODE jobs at N = 128, L = 2) passes in 732 cycles on the netlists of the build `top-small` with two list engines (654,054 cells, RTL of 5977f15) | `gate-decode GATE_TEST=gate_smoke LAYOUT_BUILD=top-small` |
-| netlist from X through reset | every control output known | passes on gal_top at `top-small` with two list engines (14 control fields of 14 outputs, netlists of 5977f15), and at full size with the release 1.0 RTL, on the full-size netlists of gal_tree and gal_node, and on the final netlist of every routed unit and part | `gate-reset` |
+| netlist from X through reset | every control output known | passes on gal_top at `top-small` with two list engines (14 control fields of 14 outputs, netlists of 5977f15), and at full size with the release 1.0 RTL, on the full-size netlists of gal_tree and gal_node, and on the final netlists of gal_rrec, gal_tree, gal_node, gal_cons_pi, gal_cons_sched, gal_enc_load, gal_enc_asm and gal_enc_xform (PENDING on those of the other seven layouts) | `gate-reset` |
 
 ### Synthesis
 
@@ -262,41 +261,38 @@ lowers the base sizes of `rtl/gal_pkg.sv`, from which every width and table
 is derived. gal_enc has no build under 40,000 cells and is laid out unit by
 unit, each of its four parts at full size with the ports of a unit, and so
 is gal_cons, each of its three largest parts at `enc-n128`. `make
-gate-reset` passes on the final netlist of every routed unit and part. The
-Layout chapter gives the builds, the tests that each build passes and every
-run in detail.
+gate-reset` passes on the final netlists of gal_rrec, gal_tree, gal_node,
+gal_cons_pi, gal_cons_sched, gal_enc_load, gal_enc_asm and gal_enc_xform,
+and its result on those of the other seven layouts is PENDING. The Layout
+chapter gives the builds, the tests that each build passes and every run in
+detail.
 
-The rows marked split were laid out with the SDC above before it gave the
-own cells of gal_cons and gal_enc a share of the connections that pass
-through them (Layout chapter). Those of the five parts marked current were
-then timed again against the current SDC by `make pnr-corners`, and the own
-cells' shares do not touch a port of gal_tree or gal_node. The others were
-laid out with an earlier SDC, which gave every data port 500 ps in and out
-alike and left the release of the reset untimed, so those units are not
-signed off against the current SDC (see the known issues). Of these, gal_srch
-and gal_rrec were laid out with two list engines and gal_cons's parts with
-the overlapped schedule build of this release, and the rest are runs of the
-release 1.0 RTL, which neither changed.
+The figures are those of the corner step against the SDC above, for the
+five finished parts of gal_cons and gal_enc by `make pnr-corners` on their
+finished layouts. gal_tree and gal_node were laid out before the SDC gave
+the own cells of gal_cons and gal_enc a share of the connections that pass
+through them, and these shares touch no port of either (Layout chapter,
+section Runs).
 
-| unit | layout build | cells at full size | setup slack WC / BC | hold slack WC / BC | recovery slack WC / BC, removal slack WC / BC | DRC | unrouted nets | cells | core | SDC | make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| gal_host | full size | 35,207 | +260 / +796 ps | +38 / +36 ps | not timed | 0 | 0 | 35,955 | 11,623 um2 | earlier | `pnr UNIT=gal_host` |
-| gal_dma | full size | 28,087 | +109 / +761 ps | +49 / +12 ps | not timed | 0 | 0 | 28,093 and 2 macros | 9,307 um2 | earlier | `pnr UNIT=gal_dma` |
-| gal_rrec | `list1-n64` (N up to 64, f/g width 16), two list engines | 127,666 | +317 / +746 ps | +64 / +40 ps | not timed | 0 | 0 | 21,963 | 6,835 um2 | earlier | `pnr UNIT=gal_rrec` |
-| gal_cons | laid out as its three largest parts below, each at `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits). Its own cells (build queue, pair split, banked schedule memories, about 26,500 at `enc-n128`) and gal_cons_params are not laid out | 137,839 |  |  |  |  |  |  |  |  | `synth SYNTH_TOP=gal_cons` |
-| gal_cons_rank | `enc-n128` | 55,227 | +368 / +842 ps | +59 / +38 ps | not timed | 0 | 0 | 29,301 | 9,675 um2 | earlier | `pnr UNIT=gal_cons_rank` |
-| gal_cons_pi | `enc-n128`, core utilization 16% for its 5,262 ports | 64,441 | +111 / +322 ps | +40 / +8 ps | +1010 / +1094 ps, +40 / +43 ps | 0 | 0 | 23,612 | 16,873 um2 | current | `pnr UNIT=gal_cons_pi`, `pnr-corners UNIT=gal_cons_pi` |
-| gal_cons_sched | `enc-n128` | 10,066 | +157 / +290 ps | +36 / +20 ps | +1006 / +1101 ps, +36 / +40 ps | 0 | 0 | 5,091 | 1,522 um2 | current | `pnr UNIT=gal_cons_sched`, `pnr-corners UNIT=gal_cons_sched` |
-| gal_tree | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 790,004 | +51 / +311 ps | +40 / +18 ps | +969 / +1072 ps, +40 / +40 ps | 0 | 0 | 20,085 | 5,525 um2 | split | `pnr UNIT=gal_tree` |
-| gal_node | `list1-n128` | 588,137 | +106 / +461 ps | +47 / +19 ps | +862 / +1029 ps, +47 / +40 ps | 0 | 0 | 31,801 | 8,956 um2 | split | `pnr UNIT=gal_node` |
-| gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | +151 / +708 ps | +62 / +32 ps | not timed | 0 | 0 | 34,846 | 9,516 um2 | earlier | `pnr UNIT=gal_crc` |
-| gal_sort | full size | 37,080 | +89 / +630 ps | +83 / +38 ps | not timed | 0 | 0 | 35,969 | 9,141 um2 | earlier | `pnr UNIT=gal_sort` |
-| gal_srch | full size, two list engines | 47,305 | +85 / +645 ps | +43 / +29 ps | not timed | 0 | 0 | 47,424 | 14,255 um2 | earlier | `pnr UNIT=gal_srch` |
-| gal_enc | laid out as its four parts below, each at full size. Its own 3,652 cells (front end, job and event queues) are not laid out | 97,154 |  |  |  |  |  |  |  |  | `synth SYNTH_TOP=gal_enc` |
-| gal_enc_load | full size | 23,195 | +34 / +262 ps | +40 / +23 ps | +906 / +1018 ps, +40 / +48 ps | 0 | 0 | 22,084 | 6,448 um2 | current | `pnr UNIT=gal_enc_load`, `pnr-corners UNIT=gal_enc_load` |
-| gal_enc_asm | full size | 20,025 | +132 / +312 ps | +28 / +14 ps | +750 / +978 ps, +28 / +35 ps | 0 | 0 | 19,282 | 5,533 um2 | current | `pnr UNIT=gal_enc_asm`, `pnr-corners UNIT=gal_enc_asm` |
-| gal_enc_xform | full size | 12,323 | +97 / +514 ps | +22 / +15 ps | +1162 / +1161 ps, +22 / +34 ps | 0 | 0 | 15,899 | 3,796 um2 | current | `pnr UNIT=gal_enc_xform`, `pnr-corners UNIT=gal_enc_xform` |
-| gal_enc_out | full size | 37,352 | +242 / +733 ps | +48 / +38 ps | not timed | 0 | 0 | 37,696 | 9,364 um2 | earlier | `pnr UNIT=gal_enc_out` |
+| unit | layout build | cells at full size | setup slack WC / BC | hold slack WC / BC | recovery slack WC / BC, removal slack WC / BC | DRC | unrouted nets | cells | core | make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| gal_host | full size | 35,207 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_host` |
+| gal_dma | full size | 28,087 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_dma` |
+| gal_rrec | `list1-n64` (N up to 64, f/g width 16), two list engines | 127,666 | +228 / +484 ps | +32 / +14 ps | +984 / +1088 ps, +32 / +39 ps | 0 | 0 | 22,232 | 6,658 um2 | `pnr UNIT=gal_rrec` |
+| gal_cons | laid out as its three largest parts below, each at `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits). Its own cells (build queue, pair split, banked schedule memories, about 26,500 at `enc-n128`) and gal_cons_params are not laid out | 137,839 |  |  |  |  |  |  |  | `synth SYNTH_TOP=gal_cons` |
+| gal_cons_rank | `enc-n128` | 55,227 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_cons_rank` |
+| gal_cons_pi | `enc-n128`, core utilization 16% for its 5,262 ports | 64,441 | +111 / +322 ps | +40 / +8 ps | +1010 / +1094 ps, +40 / +43 ps | 0 | 0 | 23,612 | 16,873 um2 | `pnr UNIT=gal_cons_pi`, `pnr-corners UNIT=gal_cons_pi` |
+| gal_cons_sched | `enc-n128` | 10,066 | +157 / +290 ps | +36 / +20 ps | +1006 / +1101 ps, +36 / +40 ps | 0 | 0 | 5,091 | 1,522 um2 | `pnr UNIT=gal_cons_sched`, `pnr-corners UNIT=gal_cons_sched` |
+| gal_tree | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 790,004 | +51 / +311 ps | +40 / +18 ps | +969 / +1072 ps, +40 / +40 ps | 0 | 0 | 20,085 | 5,525 um2 | `pnr UNIT=gal_tree` |
+| gal_node | `list1-n128` | 588,137 | +106 / +461 ps | +47 / +19 ps | +862 / +1029 ps, +47 / +40 ps | 0 | 0 | 31,801 | 8,956 um2 | `pnr UNIT=gal_node` |
+| gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_crc` |
+| gal_sort | full size | 37,080 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_sort` |
+| gal_srch | full size, two list engines | 47,305 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_srch` |
+| gal_enc | laid out as its four parts below, each at full size. Its own 3,652 cells (front end, job and event queues) are not laid out | 97,154 |  |  |  |  |  |  |  | `synth SYNTH_TOP=gal_enc` |
+| gal_enc_load | full size | 23,195 | +34 / +262 ps | +40 / +23 ps | +906 / +1018 ps, +40 / +48 ps | 0 | 0 | 22,084 | 6,448 um2 | `pnr UNIT=gal_enc_load`, `pnr-corners UNIT=gal_enc_load` |
+| gal_enc_asm | full size | 20,025 | +132 / +312 ps | +28 / +14 ps | +750 / +978 ps, +28 / +35 ps | 0 | 0 | 19,282 | 5,533 um2 | `pnr UNIT=gal_enc_asm`, `pnr-corners UNIT=gal_enc_asm` |
+| gal_enc_xform | full size | 12,323 | +97 / +514 ps | +22 / +15 ps | +1162 / +1161 ps, +22 / +34 ps | 0 | 0 | 15,899 | 3,796 um2 | `pnr UNIT=gal_enc_xform`, `pnr-corners UNIT=gal_enc_xform` |
+| gal_enc_out | full size | 37,352 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_enc_out` |
 
 ## Known issues
 
@@ -354,23 +350,14 @@ and `dv/formal/known_failures.txt`.
   test gives every code the repetition-mode default 0x5600, so its E = 432
   decodes run at a higher threshold than the punctured default 0x5500. It
   prints these figures and checks no bound, so `test-engine` passes.
-- Layouts against the split SDC. gal_tree, gal_node, gal_cons_pi,
-  gal_cons_sched, gal_enc_load, gal_enc_asm and gal_enc_xform were laid out
-  again with it and meet it at both corners, with recovery and removal
-  (Layout chapter, section Runs with the split budgets). gal_host, gal_dma,
-  gal_rrec, gal_crc, gal_sort, gal_srch, gal_enc_out and gal_cons_rank keep
-  their
-  layouts of the earlier SDC, whose port budgets did not add up across a
-  port and whose reset was a false path, and are not signed off until they
-  are laid out again. The layouts of the whole design's units take about
-  seven hours at two at a time on this machine.
 - The SDC gives every bit of a verdict but the buffer field 1,000 ps of
   input delay at gal_srch, the `aborted` bit included, although gal_srch
   decodes that bit into the commit of its verdict store. With this SDC,
   OpenSTA on the netlist of `make synth SYNTH_TOP=gal_srch` gives +116 ps
   before placement from list engine 1's `aborted` to the store's done flags,
   gal_srch's worst path, and +456 ps or more from the payload, metric, RNTI
-  index and hit bits. gal_srch has not been laid out with this SDC.
+  index and hit bits. gal_srch's worst path after layout with this SDC is
+  PENDING.
 - RING_HEAD advances 4 to 16 clock edges after the last beat of a
   descriptor read is accepted (Interface chapter, section Submission
   rings). The bound comes from the RTL and a probe of gal_dma's read path,
@@ -465,8 +452,9 @@ and `dv/formal/known_failures.txt`.
   `idle` and gal_cons_pi's `busy`, and the beat handshake between
   gal_cons_rank and gal_cons_sched), the port budgets leave those cells 367
   to 667 ps (Layout chapter). That share is not timed after layout, because
-  the own cells are not laid out, and gal_cons_rank, which holds most of the
-  ports of these connections, has not been laid out with their budgets.
+  the own cells are not laid out. Whether gal_cons_rank, which holds most of
+  the ports of these connections, meets their budgets after layout is
+  PENDING.
   gal_cons has no reset buffer of its own,
   so its `rst_n` runs straight to the parts' `rst_n`, but what the wire and
   buffers across its own cells will add after placement has no share of the
@@ -474,22 +462,22 @@ and `dv/formal/known_failures.txt`.
   `rst_n`. At the build `top-small` gal_cons has
   -23 ps before placement, where the row select of the walk table drives 151
   loads from one unbuffered inverter. That build is not laid out, and
-  gal_cons_rank routed at `enc-n128` has +368 ps at WC. At full size it has
-  +462 ps.
+  gal_cons_rank routed at `enc-n128` has PENDING ps at WC. At full size it
+  has +462 ps.
 - Layout: gal_enc_load's setup slack at WC is +34 ps, on the path from its
   read index ports to its read data ports. gal_tree's is +51 ps, on the path
   from the partial-sum level register to the LLR stage memory. gal_enc's own
   3,652 cells are not laid out, and its parts are timed each against the
   port delays, so the one path that runs from gal_enc_asm through
   gal_enc_load and back into gal_enc_asm in a cycle is not timed whole after
-  layout (it has +690 ps or more in gal_enc's synthesis). gal_enc_asm's
-  `idle` to its own start, and gal_host's `host_enc_abort` to the starts of
-  gal_enc_load and gal_enc_asm, pass through gal_enc's own cells, for which
-  the port budgets leave 467 and 567 ps, not timed after layout. gal_host
-  has not been laid out with the output delay of 1,267 ps that this leaves
-  on `host_enc_abort`. gal_enc has no reset buffer of its own either, and
-  the wire across its own cells to the parts' `rst_n` has no share of the
-  reset budget.
+  layout (it had +690 ps or more in `synth SYNTH_TOP=gal_enc` on the RTL of
+  32d9fc2 with the earlier SDC). gal_enc_asm's `idle` to its own start, and
+  gal_host's `host_enc_abort` to the starts of gal_enc_load and gal_enc_asm,
+  pass through gal_enc's own cells, for which the port budgets leave 467 and
+  567 ps, not timed after layout. Whether gal_host meets the output delay of
+  1,267 ps that this leaves on `host_enc_abort` after layout is PENDING.
+  gal_enc has no reset buffer of its own either, and the wire across its own
+  cells to the parts' `rst_n` has no share of the reset budget.
 - Proofs: the gal_sort slot and selection checks are proved only on small
   instances of its core (L = 2 with 8 candidates, L = 4 with 16 candidates
   and 4-bit metrics), at L = 4 through lemma tasks that gal_sort_chk does not
