@@ -352,12 +352,10 @@ and `dv/formal/known_failures.txt`.
   prints these figures and checks no bound, so `test-engine` passes.
 - The SDC gives every bit of a verdict but the buffer field 1,000 ps of
   input delay at gal_srch, the `aborted` bit included, although gal_srch
-  decodes that bit into the commit of its verdict store. With this SDC,
-  OpenSTA on the netlist of `make synth SYNTH_TOP=gal_srch` gives +116 ps
-  before placement from list engine 1's `aborted` to the store's done flags,
-  gal_srch's worst path, and +456 ps or more from the payload, metric, RNTI
-  index and hit bits. gal_srch's worst path after layout with this SDC is
-  PENDING.
+  decodes that bit into the commit of its verdict store. The path from list
+  engine 1's `aborted` to the store's hit flags is gal_srch's worst setup
+  path, with +116 ps before placement (`synth SYNTH_TOP=gal_srch`) and
+  +17 ps at WC after layout (`pnr UNIT=gal_srch`).
 - RING_HEAD advances 4 to 16 clock edges after the last beat of a
   descriptor read is accepted (Interface chapter, section Submission
   rings). The bound comes from the RTL and a probe of gal_dma's read path,
