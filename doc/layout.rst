@@ -699,32 +699,32 @@ Runs
      - Make target
    * - gal_host
      - full size
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - ``pnr UNIT=gal_host``
+     - +247 / +333 ps
+     - +42 / +12 ps
+     - +691 / +927 ps
+     - +58 / +51 ps
+     - 0
+     - 0
+     - 36,789
+     - 11,612 um^2
+     - 47.8%
+     - 66 min
+     - 11.9 GB
+     - ``pnr UNIT=gal_host``, ``pnr-corners UNIT=gal_host``
    * - gal_dma
      - full size
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - ``pnr UNIT=gal_dma``
+     - +95 / +350 ps
+     - +44 / +4 ps
+     - +741 / +938 ps
+     - +44 / +49 ps
+     - 0
+     - 0
+     - 28,604 and 2 macros
+     - 9,307 um^2
+     - 47.6%
+     - 63 min
+     - 9.0 GB
+     - ``pnr UNIT=gal_dma``, ``pnr-corners UNIT=gal_dma``
    * - gal_rrec
      - ``list1-n64``
      - +228 / +484 ps
@@ -738,21 +738,21 @@ Runs
      - 47.0%
      - 42 min
      - 7.6 GB
-     - ``pnr UNIT=gal_rrec``
+     - ``pnr UNIT=gal_rrec``, ``pnr-corners UNIT=gal_rrec``
    * - gal_cons_rank
      - ``enc-n128``
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - ``pnr UNIT=gal_cons_rank``
+     - +105 / +313 ps
+     - +36 / +18 ps
+     - +929 / +1027 ps
+     - +36 / +48 ps
+     - 0
+     - 0
+     - 29,453
+     - 9,675 um^2
+     - 45.2%
+     - 50 min
+     - 10.5 GB
+     - ``pnr UNIT=gal_cons_rank``, ``pnr-route UNIT=gal_cons_rank``, ``pnr-corners UNIT=gal_cons_rank``
    * - gal_cons_pi
      - ``enc-n128``
      - +111 / +322 ps
@@ -794,7 +794,7 @@ Runs
      - 45.8%
      - 44 min
      - 6.8 GB
-     - ``pnr UNIT=gal_tree``
+     - ``pnr UNIT=gal_tree``, ``pnr-corners UNIT=gal_tree``
    * - gal_node
      - ``list1-n128``
      - +106 / +461 ps
@@ -808,49 +808,49 @@ Runs
      - 45.1%
      - 55 min
      - 9.9 GB
-     - ``pnr UNIT=gal_node``
+     - ``pnr UNIT=gal_node``, ``pnr-corners UNIT=gal_node``
    * - gal_crc
      - ``list1-n64``
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - ``pnr UNIT=gal_crc``
+     - +58 / +320 ps
+     - +45 / +20 ps
+     - +732 / +945 ps
+     - +45 / +50 ps
+     - 0
+     - 0
+     - 34,917
+     - 9,522 um^2
+     - 46.2%
+     - 79 min
+     - 10.4 GB
+     - ``pnr UNIT=gal_crc``, ``pnr-corners UNIT=gal_crc``
    * - gal_sort
      - full size
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - ``pnr UNIT=gal_sort``
+     - +28 / +514 ps
+     - +34 / +15 ps
+     - +969 / +1062 ps
+     - +34 / +35 ps
+     - 0
+     - 0
+     - 36,293
+     - 9,141 um^2
+     - 50.9%
+     - 78 min
+     - 11.7 GB
+     - ``pnr UNIT=gal_sort``, ``pnr-corners UNIT=gal_sort``
    * - gal_srch
      - full size
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - ``pnr UNIT=gal_srch``
+     - +17 / +345 ps
+     - +40 / +11 ps
+     - +610 / +874 ps
+     - +40 / +47 ps
+     - 0
+     - 0
+     - 48,125
+     - 14,313 um^2
+     - 47.8%
+     - 79 min
+     - 14.2 GB
+     - ``pnr UNIT=gal_srch``, ``pnr-corners UNIT=gal_srch``
    * - gal_enc_load
      - full size
      - +34 / +262 ps
@@ -895,49 +895,45 @@ Runs
      - ``pnr UNIT=gal_enc_xform``, ``pnr-corners UNIT=gal_enc_xform``
    * - gal_enc_out
      - full size
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - PENDING
-     - ``pnr UNIT=gal_enc_out``
+     - +102 / +350 ps
+     - +38 / +14 ps
+     - +707 / +928 ps
+     - +38 / +42 ps
+     - 0
+     - 0
+     - 37,794
+     - 9,364 um^2
+     - 46.6%
+     - 77 min
+     - 10.9 GB
+     - ``pnr UNIT=gal_enc_out``, ``pnr-corners UNIT=gal_enc_out``
 
-Each layout is made by ``make pnr UNIT=<module> NUM_CORES=4`` on a clone of
-the tree, two layouts at a time on the eight cores of the machine. gal_tree,
-gal_node, gal_cons_pi, gal_cons_sched, gal_enc_load, gal_enc_asm and
-gal_enc_xform were laid out from the tree of a70f4f7, with testbench builds,
-simulations and syntheses of other work beside them. Their RTL is that of
-e0dc2a1, because only the channel deinterleaver, which no unit instantiates,
-has changed since. gal_rrec was laid out from the tree of e0dc2a1. The tree
-of the layouts of gal_host, gal_dma, gal_cons_rank, gal_crc, gal_sort,
-gal_srch and gal_enc_out is PENDING.
+Each layout was made by ``make pnr UNIT=<module> NUM_CORES=4`` on a clone
+of the tree at a70f4f7 or later, two layouts at a time on the eight cores of
+the machine. The RTL of every laid-out unit is that of this tree, as only
+the channel deinterleaver, which no unit instantiates, has changed since
+a70f4f7. gal_tree, gal_node and the parts of gal_cons and gal_enc but
+gal_cons_rank and gal_enc_out were laid out from a70f4f7, with testbench
+builds, simulations and syntheses of other work beside them, before the SDC
+gave the own cells their shares. gal_cons_rank was placed and globally
+routed from a70f4f7 as well, and ``make pnr-route UNIT=gal_cons_rank``
+routed it in detail from that global route with the final SDC. The other
+units were laid out with the SDC as it is now, but for the checks that stop
+it on a missing share port. To keep the two routers from reaching their
+memory peaks together, the detailed routing of gal_dma, gal_crc and
+gal_enc_out was stopped for 17, 19 and 18 minutes while another unit routed,
+and their times include these stops. The time of gal_cons_rank includes the
+stages of its run from a70f4f7.
 
-The figures are those of the corner step. For gal_rrec it ran within ``make
-pnr``, against the SDC at the top of this chapter. For gal_cons_pi,
-gal_cons_sched, gal_enc_load, gal_enc_asm and gal_enc_xform it ran again
-against the same SDC, by ``make pnr-corners UNIT=<part>`` on a copy of each
-finished layout (the final database and parasitics, the router's DRC report
-and the stage logs), and their time and memory are those of the layout
-itself. The worst setup path of gal_cons_pi is the one to its ``busy``
-output, and that of gal_cons_sched the one to its ``info_ready`` output,
-whose own-cell shares take 100 ps and 200 ps of the driving side. The worst
-setup paths of the parts of gal_enc touch no port of an own-cell connection.
-gal_tree and gal_node have not been timed again. Their figures are those of
-the corner step of their own layouts, against the SDC of a70f4f7, which
-lacks only the own-cell shares, and no own-cell share touches a port of
-either. The timing of every row again
-by ``make pnr-corners UNIT=<module>`` against the final tree is PENDING.
-
-``make gate-reset UNIT=<module>`` passes on the final netlists of gal_rrec,
-gal_tree, gal_node, gal_cons_pi, gal_cons_sched, gal_enc_load, gal_enc_asm
-and gal_enc_xform. Its result on the final netlists of gal_host, gal_dma,
-gal_cons_rank, gal_crc, gal_sort, gal_srch and gal_enc_out is PENDING.
+Every row was then timed again by ``make pnr-corners UNIT=<module>`` against
+the SDC at the top of this chapter, and the figures are those of that corner
+step. Its time and memory are those of the layout. The worst setup path of
+gal_cons_pi is the one to its ``busy`` output, and that of gal_cons_sched
+the one to its ``info_ready`` output, whose own-cell shares take 100 ps and
+200 ps of the driving side. The worst setup path of gal_srch runs from the
+``aborted`` bit of list engine 1's verdict to the hit flags of its verdict
+store. ``make gate-reset UNIT=<module>`` passes on the final netlist of every
+unit and part in the table.
 
 gal_sort detailed routing
 -------------------------

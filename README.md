@@ -13,8 +13,8 @@ as release 1.0 has. gal_cons overlaps its schedule builds and answers a full
 build of any code of N = 512 within 33 cycles, so no list engine waits for a
 schedule behind a decode. Every unit is laid out on ASAP7, gal_enc as its
 four parts and gal_cons as its three largest parts, without their own cells,
-and PENDING of the fifteen layouts meet the current SDC with no DRC violation
-and no negative slack at either corner. The whole
+and all fifteen layouts meet the current SDC with no DRC violation and no
+negative slack at either corner. The whole
 design passes a gate-level reset check and a top-level test on its netlist
 at the build `top-small` with two list engines. The front-end budget misses
 its target on one hypothesis at level 4 in both builds and one at level 16
@@ -223,7 +223,7 @@ mutant rows that wait for it set the wall time. The Verification chapter
 | reads in flight on one large gather | 8 | 8 at memory latency 0, 40 and 100 | `test-dma` (in_flight), `test-top` (reads_in_flight) |
 | line and branch coverage per unit | at least 90% | lines 97.0% (gal_cons, where the functions that build the reliability tables run only at elaboration) to 100%, branch arms 95.5% (gal_tree) to 100% in every unit, every cover point hit | `coverage` |
 | a top-level test on the synthesized netlist | passes | `gate_smoke` (three DECODE and three ENCODE jobs at N = 128, L = 2) passes in 732 cycles on the netlists of the build `top-small` with two list engines (654,054 cells, RTL of 5977f15) | `gate-decode GATE_TEST=gate_smoke LAYOUT_BUILD=top-small` |
-| netlist from X through reset | every control output known | passes on gal_top at `top-small` with two list engines (14 control fields of 14 outputs, netlists of 5977f15), and at full size with the release 1.0 RTL, on the full-size netlists of gal_tree and gal_node, and on the final netlists of gal_rrec, gal_tree, gal_node, gal_cons_pi, gal_cons_sched, gal_enc_load, gal_enc_asm and gal_enc_xform (PENDING on those of the other seven layouts) | `gate-reset` |
+| netlist from X through reset | every control output known | passes on gal_top at `top-small` with two list engines (14 control fields of 14 outputs, netlists of 5977f15), and at full size with the release 1.0 RTL, on the full-size netlists of gal_tree and gal_node, and on the final netlist of every one of the fifteen layouts | `gate-reset` |
 
 ### Synthesis
 
@@ -261,38 +261,34 @@ lowers the base sizes of `rtl/gal_pkg.sv`, from which every width and table
 is derived. gal_enc has no build under 40,000 cells and is laid out unit by
 unit, each of its four parts at full size with the ports of a unit, and so
 is gal_cons, each of its three largest parts at `enc-n128`. `make
-gate-reset` passes on the final netlists of gal_rrec, gal_tree, gal_node,
-gal_cons_pi, gal_cons_sched, gal_enc_load, gal_enc_asm and gal_enc_xform,
-and its result on those of the other seven layouts is PENDING. The Layout
+gate-reset` passes on the final netlist of every layout. The Layout
 chapter gives the builds, the tests that each build passes and every run in
 detail.
 
-The figures are those of the corner step against the SDC above, for the
-five finished parts of gal_cons and gal_enc by `make pnr-corners` on their
-finished layouts. gal_tree and gal_node were laid out before the SDC gave
-the own cells of gal_cons and gal_enc a share of the connections that pass
-through them, and these shares touch no port of either (Layout chapter,
-section Runs).
+The figures are those of `make pnr-corners`, which timed the final
+database of every layout again against the SDC of this tree. Some units
+were placed before the SDC gave the own cells of gal_cons and gal_enc their
+shares (Layout chapter, section Runs).
 
 | unit | layout build | cells at full size | setup slack WC / BC | hold slack WC / BC | recovery slack WC / BC, removal slack WC / BC | DRC | unrouted nets | cells | core | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| gal_host | full size | 35,207 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_host` |
-| gal_dma | full size | 28,087 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_dma` |
-| gal_rrec | `list1-n64` (N up to 64, f/g width 16), two list engines | 127,666 | +228 / +484 ps | +32 / +14 ps | +984 / +1088 ps, +32 / +39 ps | 0 | 0 | 22,232 | 6,658 um2 | `pnr UNIT=gal_rrec` |
+| gal_host | full size | 35,207 | +247 / +333 ps | +42 / +12 ps | +691 / +927 ps, +58 / +51 ps | 0 | 0 | 36,789 | 11,612 um2 | `pnr UNIT=gal_host`, `pnr-corners UNIT=gal_host` |
+| gal_dma | full size | 28,087 | +95 / +350 ps | +44 / +4 ps | +741 / +938 ps, +44 / +49 ps | 0 | 0 | 28,604 and 2 macros | 9,307 um2 | `pnr UNIT=gal_dma`, `pnr-corners UNIT=gal_dma` |
+| gal_rrec | `list1-n64` (N up to 64, f/g width 16), two list engines | 127,666 | +228 / +484 ps | +32 / +14 ps | +984 / +1088 ps, +32 / +39 ps | 0 | 0 | 22,232 | 6,658 um2 | `pnr UNIT=gal_rrec`, `pnr-corners UNIT=gal_rrec` |
 | gal_cons | laid out as its three largest parts below, each at `enc-n128` (encoder N up to 128, decoder N up to 64, f/g width 16, node size 16, macro limit 1,024 bits). Its own cells (build queue, pair split, banked schedule memories, about 26,500 at `enc-n128`) and gal_cons_params are not laid out | 137,839 |  |  |  |  |  |  |  | `synth SYNTH_TOP=gal_cons` |
-| gal_cons_rank | `enc-n128` | 55,227 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_cons_rank` |
+| gal_cons_rank | `enc-n128` | 55,227 | +105 / +313 ps | +36 / +18 ps | +929 / +1027 ps, +36 / +48 ps | 0 | 0 | 29,453 | 9,675 um2 | `pnr UNIT=gal_cons_rank`, `pnr-route UNIT=gal_cons_rank`, `pnr-corners UNIT=gal_cons_rank` |
 | gal_cons_pi | `enc-n128`, core utilization 16% for its 5,262 ports | 64,441 | +111 / +322 ps | +40 / +8 ps | +1010 / +1094 ps, +40 / +43 ps | 0 | 0 | 23,612 | 16,873 um2 | `pnr UNIT=gal_cons_pi`, `pnr-corners UNIT=gal_cons_pi` |
 | gal_cons_sched | `enc-n128` | 10,066 | +157 / +290 ps | +36 / +20 ps | +1006 / +1101 ps, +36 / +40 ps | 0 | 0 | 5,091 | 1,522 um2 | `pnr UNIT=gal_cons_sched`, `pnr-corners UNIT=gal_cons_sched` |
-| gal_tree | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 790,004 | +51 / +311 ps | +40 / +18 ps | +969 / +1072 ps, +40 / +40 ps | 0 | 0 | 20,085 | 5,525 um2 | `pnr UNIT=gal_tree` |
-| gal_node | `list1-n128` | 588,137 | +106 / +461 ps | +47 / +19 ps | +862 / +1029 ps, +47 / +40 ps | 0 | 0 | 31,801 | 8,956 um2 | `pnr UNIT=gal_node` |
-| gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_crc` |
-| gal_sort | full size | 37,080 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_sort` |
-| gal_srch | full size, two list engines | 47,305 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_srch` |
+| gal_tree | `list1-n128` (L = 1, N up to 128, f/g width 16, node size 16) | 790,004 | +51 / +311 ps | +40 / +18 ps | +969 / +1072 ps, +40 / +40 ps | 0 | 0 | 20,085 | 5,525 um2 | `pnr UNIT=gal_tree`, `pnr-corners UNIT=gal_tree` |
+| gal_node | `list1-n128` | 588,137 | +106 / +461 ps | +47 / +19 ps | +862 / +1029 ps, +47 / +40 ps | 0 | 0 | 31,801 | 8,956 um2 | `pnr UNIT=gal_node`, `pnr-corners UNIT=gal_node` |
+| gal_crc | `list1-n64` (L = 1, N up to 64, f/g width 16, node size 16) | 124,001 | +58 / +320 ps | +45 / +20 ps | +732 / +945 ps, +45 / +50 ps | 0 | 0 | 34,917 | 9,522 um2 | `pnr UNIT=gal_crc`, `pnr-corners UNIT=gal_crc` |
+| gal_sort | full size | 37,080 | +28 / +514 ps | +34 / +15 ps | +969 / +1062 ps, +34 / +35 ps | 0 | 0 | 36,293 | 9,141 um2 | `pnr UNIT=gal_sort`, `pnr-corners UNIT=gal_sort` |
+| gal_srch | full size, two list engines | 47,305 | +17 / +345 ps | +40 / +11 ps | +610 / +874 ps, +40 / +47 ps | 0 | 0 | 48,125 | 14,313 um2 | `pnr UNIT=gal_srch`, `pnr-corners UNIT=gal_srch` |
 | gal_enc | laid out as its four parts below, each at full size. Its own 3,652 cells (front end, job and event queues) are not laid out | 97,154 |  |  |  |  |  |  |  | `synth SYNTH_TOP=gal_enc` |
 | gal_enc_load | full size | 23,195 | +34 / +262 ps | +40 / +23 ps | +906 / +1018 ps, +40 / +48 ps | 0 | 0 | 22,084 | 6,448 um2 | `pnr UNIT=gal_enc_load`, `pnr-corners UNIT=gal_enc_load` |
 | gal_enc_asm | full size | 20,025 | +132 / +312 ps | +28 / +14 ps | +750 / +978 ps, +28 / +35 ps | 0 | 0 | 19,282 | 5,533 um2 | `pnr UNIT=gal_enc_asm`, `pnr-corners UNIT=gal_enc_asm` |
 | gal_enc_xform | full size | 12,323 | +97 / +514 ps | +22 / +15 ps | +1162 / +1161 ps, +22 / +34 ps | 0 | 0 | 15,899 | 3,796 um2 | `pnr UNIT=gal_enc_xform`, `pnr-corners UNIT=gal_enc_xform` |
-| gal_enc_out | full size | 37,352 | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | PENDING | `pnr UNIT=gal_enc_out` |
+| gal_enc_out | full size | 37,352 | +102 / +350 ps | +38 / +14 ps | +707 / +928 ps, +38 / +42 ps | 0 | 0 | 37,794 | 9,364 um2 | `pnr UNIT=gal_enc_out`, `pnr-corners UNIT=gal_enc_out` |
 
 ## Known issues
 
@@ -354,8 +350,9 @@ and `dv/formal/known_failures.txt`.
   input delay at gal_srch, the `aborted` bit included, although gal_srch
   decodes that bit into the commit of its verdict store. The path from list
   engine 1's `aborted` to the store's hit flags is gal_srch's worst setup
-  path, with +116 ps before placement (`synth SYNTH_TOP=gal_srch`) and
-  +17 ps at WC after layout (`pnr UNIT=gal_srch`).
+  path, with +17 ps at WC after layout (`pnr UNIT=gal_srch`). Before
+  placement it had +116 ps in a run of OpenSTA with this SDC on the netlist
+  of `synth SYNTH_TOP=gal_srch`, outside the make target.
 - RING_HEAD advances 4 to 16 clock edges after the last beat of a
   descriptor read is accepted (Interface chapter, section Submission
   rings). The bound comes from the RTL and a probe of gal_dma's read path,
@@ -450,9 +447,9 @@ and `dv/formal/known_failures.txt`.
   `idle` and gal_cons_pi's `busy`, and the beat handshake between
   gal_cons_rank and gal_cons_sched), the port budgets leave those cells 367
   to 667 ps (Layout chapter). That share is not timed after layout, because
-  the own cells are not laid out. Whether gal_cons_rank, which holds most of
-  the ports of these connections, meets their budgets after layout is
-  PENDING.
+  the own cells are not laid out. The layouts of gal_cons_rank, which holds
+  most of the ports of these connections, and of the other two parts meet
+  their budgets.
   gal_cons has no reset buffer of its own,
   so its `rst_n` runs straight to the parts' `rst_n`, but what the wire and
   buffers across its own cells will add after placement has no share of the
@@ -460,11 +457,13 @@ and `dv/formal/known_failures.txt`.
   `rst_n`. At the build `top-small` gal_cons has
   -23 ps before placement, where the row select of the walk table drives 151
   loads from one unbuffered inverter. That build is not laid out, and
-  gal_cons_rank routed at `enc-n128` has PENDING ps at WC. At full size it
-  has +462 ps.
-- Layout: gal_enc_load's setup slack at WC is +34 ps, on the path from its
-  read index ports to its read data ports. gal_tree's is +51 ps, on the path
-  from the partial-sum level register to the LLR stage memory. gal_enc's own
+  gal_cons_rank routed at `enc-n128` has +105 ps at WC
+  (`pnr-corners UNIT=gal_cons_rank`). At full size gal_cons has +462 ps
+  before placement (`synth SYNTH_TOP=gal_cons`).
+- Layout: the thinnest setup slacks at WC are +17 ps in gal_srch (the
+  verdict's `aborted` bit above), +28 ps in gal_sort and +34 ps in
+  gal_enc_load, on the path from its read index ports to its read data
+  ports (`pnr-corners UNIT=<module>`). gal_enc's own
   3,652 cells are not laid out, and its parts are timed each against the
   port delays, so the one path that runs from gal_enc_asm through
   gal_enc_load and back into gal_enc_asm in a cycle is not timed whole after
@@ -472,8 +471,8 @@ and `dv/formal/known_failures.txt`.
   32d9fc2 with the earlier SDC). gal_enc_asm's `idle` to its own start, and
   gal_host's `host_enc_abort` to the starts of gal_enc_load and gal_enc_asm,
   pass through gal_enc's own cells, for which the port budgets leave 467 and
-  567 ps, not timed after layout. Whether gal_host meets the output delay of
-  1,267 ps that this leaves on `host_enc_abort` after layout is PENDING.
+  567 ps, not timed after layout. gal_host's layout meets the output delay
+  of 1,267 ps that this leaves on `host_enc_abort` (`pnr UNIT=gal_host`).
   gal_enc has no reset buffer of its own either, and the wire across its own
   cells to the parts' `rst_n` has no share of the reset budget.
 - Proofs: the gal_sort slot and selection checks are proved only on small
