@@ -164,17 +164,16 @@ deliverable layout of the requirements, which comes after the paragraph that
 names `tests/cases/`, places the test-input folders under `dv/`. No file is
 taken from elsewhere, so there is no fixtures folder.
 
-The last full `.ci/run`, of commit 2dfdd7d (this tree but for edits of the
-documents and of three comments of the Makefile and `syn/pnr_report.py`, and
-one assertion in gal_rrec_deint_chk, after which `test-rrec-deint` passed),
-passed in 1,304 s on all eight cores (empty HOME, fresh clone, no other
-heavy run on the machine), with about 7,010 s of processor time: test 654
+The last full `.ci/run`, of commit 48b5a66 (this tree but for edits of the
+README and the Layout chapter), passed in 1,277 s on all eight cores (empty
+HOME, fresh clone, with only light corner reports of layouts beside it for
+its first eight minutes), with about 6,820 s of processor time: test 657
 passed and 0 failed with `top.front_end_time` and `top.search_noise_time`
 listed, coverage passed, formal 32 of 32, mutants-eqy 6 of 6, and mutants
 killed 36 of 42 rows with the other 6 proved equivalent. Its stages took, in
-wall and processor time, test 1,290 s and 3,402 s, lint 860 s and 507 s,
-formal 756 s and 848 s, mutants 704 s and 1,789 s, elab 533 s and 267 s,
-mutants-eqy 165 s and 193 s, and coverage 5 s and 5 s.
+wall and processor time, test 1,269 s and 3,154 s, lint 890 s and 484 s,
+formal 787 s and 814 s, mutants 769 s and 1,906 s, elab 581 s and 267 s,
+mutants-eqy 154 s and 181 s, and coverage 5 s and 4 s.
 
 This tree has not been run on two cores. The last two-core run is of
 eb21e2b, before the uplink work (the specification of UCI_DECODE, the C
