@@ -917,9 +917,10 @@ gal_cons_rank and gal_enc_out were laid out from a70f4f7, with testbench
 builds, simulations and syntheses of other work beside them, before the SDC
 gave the own cells their shares. gal_cons_rank was placed and globally
 routed from a70f4f7 as well, and ``make pnr-route UNIT=gal_cons_rank``
-routed it in detail from that global route with the final SDC. The other
-units were laid out with the SDC as it is now, but for the checks that stop
-it on a missing share port. To keep the two routers from reaching their
+routed it in detail from that global route with the final SDC. gal_sort,
+gal_crc, gal_host and gal_enc_out were laid out with the final SDC.
+gal_srch, gal_rrec and gal_dma were laid out from 2f01994 and 8d1e041,
+whose SDC lacks the own-cell shares, which touch none of their ports. To keep the two routers from reaching their
 memory peaks together, the detailed routing of gal_dma, gal_crc and
 gal_enc_out was stopped for 17, 19 and 18 minutes while another unit routed,
 and their times include these stops. The time of gal_cons_rank includes the
@@ -927,7 +928,7 @@ stages of its run from a70f4f7.
 
 Every row was then timed again by ``make pnr-corners UNIT=<module>`` against
 the SDC at the top of this chapter, and the figures are those of that corner
-step. Its time and memory are those of the layout. The worst setup path of
+step. The time and memory columns are those of the layout. The worst setup path of
 gal_cons_pi is the one to its ``busy`` output, and that of gal_cons_sched
 the one to its ``info_ready`` output, whose own-cell shares take 100 ps and
 200 ps of the driving side. The worst setup path of gal_srch runs from the
